@@ -286,7 +286,8 @@ All metrics are unsigned 24-bit integers on a grid three bits coarser than R.
 
 * ``b_j = z_j - sum over k > j of R_jk s_k``, exact;
 * ``bg_j = floor(b_j / 8)``, an arithmetic shift;
-* ``rg_j = max(1, floor(R_jj / 8))``;
+* ``rg_j = min(4095, max(1, floor((R_jj + 4) / 8)))``, the diagonal rounded to
+  the grid;
 * the child with symbol ``s`` has ``e = bg_j - rg_j s`` and metric
   ``min(METRIC_MAX, parent metric + e^2)``, where ``e^2`` is exact.
 
@@ -348,7 +349,9 @@ bit ``h``:
 * the LLR is the magnitude for ``h = 0`` and its negative for ``h = 1``.
 
 The fallback flag is set when the final list is empty. The saturated flag is
-set when ``Mh``, or any ``Mo`` that was used, equals ``METRIC_MAX``.
+set when ``Mh`` equals ``METRIC_MAX``, or when ``Mo`` equals ``METRIC_MAX``
+for any used bit that has a counter-hypothesis, whether or not its LLR is
+then limited by the clip.
 
 Contexts and binding
 --------------------
@@ -360,9 +363,8 @@ CLOSED.
 * The first header beat of a packet allocates the next slot in ring order. If
   that slot is not FREE, ``ctx_tready`` stays low until it is.
 * Every other context beat is accepted without waiting.
-* A slot is LOADING from its first beat until it opens. It opens at most eight
-  cycles after its last beat is accepted, provided contexts arrive ahead of
-  their vectors.
+* A slot is LOADING from its first beat until it opens, which is at most
+  eight cycles after its last beat is accepted.
 * A slot becomes FREE when it is CLOSED, its packet has ended, and every
   vector bound to it has been written into the output buffer. This includes a
   slot closed while no vector of it is in flight.
@@ -496,7 +498,10 @@ unmapped address, or a write to a read-only register, responds with
      - depths 5 to 8
 
 With ``enable`` clear, ``ctx_tready`` and ``vec_tready`` are low from the
-next cycle. Vectors already admitted finish and leave. STATUS ``busy`` is set
+next cycle. Vectors already in the input buffer are still bound and
+admitted, and every admitted vector finishes and leaves. Reserved register
+bits read as zero. A write to a read-only register responds with
+``pslverr`` whatever its strobes. STATUS ``busy`` is set
 while any vector is buffered, in flight or waiting in the output buffer.
 
 The ALPHA reset values are the first alpha set (1.6, 1.5, 1.4, 1.3, 1.2, 1.1,
@@ -504,8 +509,12 @@ The ALPHA reset values are the first alpha set (1.6, 1.5, 1.4, 1.3, 1.2, 1.1,
 values held in the cycle its second header beat is accepted. A write that
 completes at that edge is not seen.
 
-When a fault and a write-one-to-clear of the same ERR bit meet in one cycle,
-the bit stays set.
+An ERR bit is set in the cycle after its fault is detected, which may be
+some cycles after the handshake that carried it. When a fault and a
+write-one-to-clear of the same ERR bit meet in one cycle, the bit stays set.
+A context beat that arrives while no vector waits cannot change the binding
+of a vector already admitted, so a vector is unmatched only against the
+slots allocated when it is admitted.
 
 Reset
 -----

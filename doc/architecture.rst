@@ -1,0 +1,105 @@
+Nainsook-KBD microarchitecture
+==============================
+
+The detector is a fixed schedule. A vector is admitted at most once every four
+cycles and, once admitted, runs through every unit on a timetable that does
+not depend on its data, its context or backpressure. The output buffer's free
+entries are the only admission credit, so nothing after admission can stall.
+
+.. code-block:: text
+
+   APB ----------> nks_ctx: registers, loader, ring of 8 slots, per-row tables
+   context AXIS -->   |              |                    |
+   vector AXIS --> admission --> nks_babai ----+--> lane 0 .. lane E-1 --> nks_llr --> nks_out --> LLR AXIS
+                   (bind, credits) (C, thresholds)  per level: expand -> merge -> cancel
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Instances (large build)
+     - Job
+   * - nks_ctx
+     - 1
+     - APB registers, context loader and header checks, slot ring, per-row tables, vector input buffer, binding, credits and admission spacing
+   * - nks_babai
+     - 1
+     - successive-cancellation pre-pass, Babai symbols, partial distances, C and thresholds; forms the root of the search
+   * - nks_expand
+     - 8 per lane
+     - slicer by sixteen subtractors, the two zig-zag sides of each parent, squares and forward differences
+   * - nks_merge
+     - 8 per lane
+     - two frontier banks, sorted key array, parent state file, one survivor per cycle
+   * - nks_cancel
+     - 7 per lane
+     - next-row value and the product terms of the remaining rows for each survivor
+   * - nks_llr
+     - 1
+     - first-seen capture per lane and one shared finalizer
+   * - nks_out
+     - 1
+     - 64-entry output buffer behind the RAM wrapper, credit return, slot release
+
+Lanes
+-----
+
+Vector ``n`` receives the identifier ``vid = n mod 64``, which is also its
+output buffer entry. It runs on lane ``vid mod E`` and uses bank
+``(vid / E) mod 2`` of that lane's merge units. A lane is a chain of L
+levels, and level ``d`` handles row ``j = L - d``. Consecutive vectors of one
+lane are at least ``4E`` cycles apart, which equals K max in both builds, so
+every merge bank fills one vector while its twin retires the previous one.
+
+Streams and tokens
+------------------
+
+Between levels a vector is a burst of slots on consecutive cycles. The root
+burst into level 1 has one slot. Every merge emits exactly K max slots per
+vector, and empty slots keep the schedule when fewer paths survive. Each slot
+carries the path metric, the decided symbols by row and the partially
+cancelled values by row. The value of the row a level works on is always
+complete when the slot enters that level.
+
+A token travels with slot 0 of each burst. It carries the vector identifier,
+the slot, tag, TLAST, the error flag, K, the Babai symbols, C and the
+threshold of every row. Level 1 receives its token straight from the Babai
+unit, after the root, because the thresholds need the whole Babai pass. An
+error vector runs the full schedule with every slot empty.
+
+Per-row tables
+--------------
+
+The loader builds, for every slot and row, the grid multiples
+``rg * k`` for k = 1 to 16 (odd k are points, even k are midpoints), the step
+``8 rg^2``, the column of raw R entries above the diagonal, the multiples of
+the sub-diagonal entry by every odd symbol, the threshold coefficient, the
+row's modulation and its active flag. All multiples are formed with shifted
+adds as the beats arrive. The tables are flip-flops and stay stable from the
+cycle a slot opens until it is freed. Every expand, cancel and Babai stage
+latches the slice of its vector's slot when the vector's first slot arrives,
+so reads of the ring never meet.
+
+Timing
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Latency in cycles
+   * - nks_cancel
+     - 1
+   * - nks_expand
+     - 3
+   * - nks_merge, last input slot to first output slot
+     - 2
+   * - nks_babai, to the token
+     - 12
+
+A level therefore costs K max cycles of retire plus five cycles of
+transition. The measured end-to-end latency of each build is given in the
+README, with the make target that measured it.
