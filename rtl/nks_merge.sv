@@ -1,0 +1,147 @@
+module nks_merge #(
+    parameter nks_pkg::nks_cfg_t CFG = nks_pkg::NKS_CFG,
+    parameter int ROW = 0,
+    parameter int FILL = CFG.k_max,
+    parameter type kids_t = nks_pkg::nks_kids_t,
+    parameter type node_t = nks_pkg::nks_node_t,
+    parameter type tok_t = nks_pkg::nks_tok_t
+) (
+    input  logic  clk,
+    input  logic  rst_n,
+    input  kids_t kids_i,
+    input  tok_t  tok_i,
+    output node_t node_o,
+    output tok_t  tok_o
+);
+
+  import nks_pkg::*;
+
+  localparam int BANKS = 2;
+  localparam logic [RANK_W-1:0] LAST_FILL = RANK_W'(FILL - 1);
+
+  logic fill_bank_q;
+  logic tok_bank_q;
+  logic [RANK_W-1:0] fill_count_q;
+
+  logic [BANKS-1:0] bank_fill;
+  logic [BANKS-1:0] bank_tok;
+  logic [BANKS-1:0] bank_retire;
+  node_t bank_node[BANKS];
+  tok_t bank_tok_out[BANKS];
+
+  logic slot_valid;
+  logic [RANK_W-1:0] slot;
+  logic slot_last;
+
+  assign slot_valid = kids_i.node.valid;
+  assign slot = kids_i.node.first ? '0 : fill_count_q;
+  assign slot_last = (slot == LAST_FILL);
+
+  // burst and token order
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_bank_q  <= 1'b0;
+      tok_bank_q   <= 1'b0;
+      fill_count_q <= '0;
+    end else begin
+      if (slot_valid) begin
+        fill_count_q <= slot_last ? '0 : slot + 1'b1;
+        if (slot_last) fill_bank_q <= !fill_bank_q;
+      end
+      if (tok_i.valid) tok_bank_q <= !tok_bank_q;
+    end
+  end
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_tok
+    assign bank_tok[b] = tok_i.valid && (tok_bank_q == 1'(b));
+  end
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_route
+    assign bank_fill[b] = slot_valid && (fill_bank_q == 1'(b));
+  end
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    nks_merge_bank #(
+        .CFG   (CFG),
+        .ROW   (ROW),
+        .FILL  (FILL),
+        .kids_t(kids_t),
+        .node_t(node_t),
+        .tok_t (tok_t)
+    ) u_bank (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .fill_valid_i(bank_fill[b]),
+        .fill_rank_i (slot),
+        .fill_last_i (slot_last),
+        .fill_kids_i (kids_i),
+        .tok_valid_i (bank_tok[b]),
+        .tok_i       (tok_i),
+        .retire_o    (bank_retire[b]),
+        .node_o      (bank_node[b]),
+        .tok_o       (bank_tok_out[b])
+    );
+  end
+
+  // output register
+  logic  out_valid_q;
+  logic  out_first_q;
+  logic  out_live_q;
+  node_t out_node_q;
+  tok_t  out_tok_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+      out_first_q <= 1'b0;
+      out_live_q  <= 1'b0;
+    end else begin
+      out_valid_q <= |bank_retire;
+      out_first_q <= bank_retire[1] ? bank_node[1].first : bank_node[0].first;
+      out_live_q  <= bank_retire[1] ? bank_node[1].live : bank_node[0].live;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    out_node_q <= bank_retire[1] ? bank_node[1] : bank_node[0];
+    out_tok_q  <= bank_retire[1] ? bank_tok_out[1] : bank_tok_out[0];
+  end
+
+  always_comb begin
+    node_o = out_node_q;
+    node_o.valid = out_valid_q;
+    node_o.first = out_first_q;
+    node_o.live = out_live_q;
+    tok_o = out_tok_q;
+    tok_o.valid = out_first_q;
+  end
+
+`ifndef SYNTHESIS
+  a_one_retire :
+  assert property (@(posedge clk) disable iff (!rst_n) !(&bank_retire))
+  else $error("both banks retiring");
+
+  a_burst_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slot_valid |-> kids_i.node.first == (fill_count_q == '0))
+  else $error("burst start out of place");
+
+  a_burst_rank :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_valid |-> kids_i.node.rank == slot)
+  else $error("parent rank differs from its slot");
+
+  a_empty_stays :
+  assert property (@(posedge clk) disable iff (!rst_n) node_o.valid && !node_o.first && !$past(
+      node_o.live
+  ) |-> !node_o.live)
+  else $error("survivor after an empty slot");
+
+  a_sorted_out :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    node_o.valid && !node_o.first && node_o.live |-> node_o.metric >= $past(
+      node_o.metric
+  ))
+  else $error("survivors out of order");
+`endif
+
+endmodule

@@ -1,0 +1,512 @@
+module nks_merge_bank #(
+    parameter nks_pkg::nks_cfg_t CFG = nks_pkg::NKS_CFG,
+    parameter int ROW = 0,
+    parameter int FILL = CFG.k_max,
+    parameter type kids_t = nks_pkg::nks_kids_t,
+    parameter type node_t = nks_pkg::nks_node_t,
+    parameter type tok_t = nks_pkg::nks_tok_t
+) (
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        fill_valid_i,
+    input  logic  [nks_pkg::RANK_W-1:0] fill_rank_i,
+    input  logic                        fill_last_i,
+    input  kids_t                       fill_kids_i,
+    input  logic                        tok_valid_i,
+    input  tok_t                        tok_i,
+    output logic                        retire_o,
+    output node_t                       node_o,
+    output tok_t                        tok_o
+);
+
+  import nks_pkg::*;
+
+  localparam int INDEX_W = (FILL > 1) ? $clog2(FILL) : 1;
+  localparam int SUM_W = SQ_W + 3;
+  localparam logic [RANK_W-1:0] LAST_SLOT = RANK_W'(CFG.k_max - 1);
+
+  typedef logic [INDEX_W-1:0] index_t;
+
+  typedef struct packed {
+    logic dead;
+    metric_t metric;
+    logic [RANK_W-1:0] rank;
+  } key_t;
+
+  typedef struct packed {
+    logic live;
+    sym_t sym;
+    metric_t metric;
+    sq_t diff;
+  } side_t;
+
+  // enumeration state of one parent; in saturated order lo.live marks the
+  // lower segment, lo.sym its end and hi.sym the start of the upper one
+  typedef struct packed {
+    logic sat;
+    logic next_live;
+    metric_t next_metric;
+    sym_t next_sym;
+    sym_t sym;
+    side_t lo;
+    side_t hi;
+  } walk_t;
+
+  typedef struct packed {
+    logic live;
+    sym_t sym;
+    logic lower;
+  } count_t;
+
+  typedef enum logic [1:0] {
+    BANK_IDLE,
+    BANK_FILL,
+    BANK_READY,
+    BANK_RETIRE
+  } bank_state_e;
+
+  // saturating sums
+  function automatic metric_t clamp_metric(logic [SUM_W-1:0] sum);
+    return (sum >= SUM_W'(METRIC_MAX)) ? METRIC_MAX : sum[METRIC_W-1:0];
+  endfunction
+
+  function automatic sq_t clamp_sq(logic [SUM_W-1:0] sum);
+    return (sum >= SUM_W'(SQ_SAT)) ? SQ_SAT : sum[SQ_W-1:0];
+  endfunction
+
+  // side head after a given number of hops, from the expand fields
+  function automatic side_t side_ahead(nks_side_t side, metric_t parent, sq_t step, sym_t limit,
+                                       logic upward, int unsigned hops);
+    side_t ahead;
+    logic [SUM_W-1:0] sum;
+    logic [SUM_W-1:0] diff;
+    sym_t stride;
+    stride = upward ? sym_t'(2) : sym_t'(-2);
+    sum = SUM_W'(parent) + SUM_W'(side.e2);
+    diff = SUM_W'(side.diff);
+    ahead.live = side.live;
+    ahead.sym = side.sym;
+    if (hops >= 1) begin
+      sum = sum + SUM_W'(side.diff);
+      diff = diff + SUM_W'(step);
+      ahead.live = ahead.live && (ahead.sym != limit);
+      ahead.sym = ahead.sym + stride;
+    end
+    if (hops >= 2) begin
+      sum = sum + SUM_W'(side.diff) + SUM_W'(step);
+      diff = diff + SUM_W'(step);
+      ahead.live = ahead.live && (ahead.sym != limit);
+      ahead.sym = ahead.sym + stride;
+    end
+    ahead.metric = clamp_metric(sum);
+    ahead.diff   = clamp_sq(diff);
+    return ahead;
+  endfunction
+
+  // one hop along a stored side
+  function automatic side_t side_next(side_t side, sq_t step, sym_t limit, logic upward);
+    side_t next;
+    next.live = side.live && (side.sym != limit);
+    next.sym = upward ? side.sym + sym_t'(2) : side.sym - sym_t'(2);
+    next.metric = clamp_metric(SUM_W'(side.metric) + SUM_W'(side.diff));
+    next.diff = clamp_sq(SUM_W'(side.diff) + SUM_W'(step));
+    return next;
+  endfunction
+
+  // saturated order: lower segment from its edge up, then upper segment up
+  function automatic count_t count_up(sym_t sym, logic lower, sym_t lower_end, logic upper_live,
+                                      sym_t upper_start, sym_t max_sym);
+    count_t count;
+    count.live  = 1'b1;
+    count.sym   = sym + sym_t'(2);
+    count.lower = lower;
+    if (lower && sym == lower_end) begin
+      count.live  = upper_live;
+      count.sym   = upper_start;
+      count.lower = 1'b0;
+    end else if (!lower && sym == max_sym) begin
+      count.live = 1'b0;
+    end
+    return count;
+  endfunction
+
+  function automatic logic pick_lower(logic lo_live, metric_t lo_metric, logic hi_live,
+                                      metric_t hi_metric);
+    return lo_live && (!hi_live || lo_metric <= hi_metric);
+  endfunction
+
+  function automatic logic all_saturated(logic lo_live, metric_t lo_metric, logic hi_live,
+                                         metric_t hi_metric);
+    return (!lo_live || lo_metric == METRIC_MAX) && (!hi_live || hi_metric == METRIC_MAX);
+  endfunction
+
+  // first child goes to the frontier, the second is precomputed and the
+  // sides are left at the third
+  function automatic walk_t walk_start(logic live, metric_t parent, metric_t key, logic key_lo,
+                                       nks_side_t lo, nks_side_t hi, sq_t step, sym_t max_sym);
+    walk_t walk;
+    side_t lo0, lo1, lo2, hi0, hi1, hi2;
+    side_t lo_rest, hi_rest, lo_after, hi_after;
+    logic   lower_second;
+    count_t count;
+    lo0 = side_ahead(lo, parent, step, -max_sym, 1'b0, 0);
+    lo1 = side_ahead(lo, parent, step, -max_sym, 1'b0, 1);
+    lo2 = side_ahead(lo, parent, step, -max_sym, 1'b0, 2);
+    hi0 = side_ahead(hi, parent, step, max_sym, 1'b1, 0);
+    hi1 = side_ahead(hi, parent, step, max_sym, 1'b1, 1);
+    hi2 = side_ahead(hi, parent, step, max_sym, 1'b1, 2);
+
+    // The second child is chosen on the unsaturated squares, in parallel with
+    // the parent sums. Where both sums saturate the symbol counter takes over,
+    // so the choice there does not matter.
+    if (key_lo) begin
+      lower_second = lo1.live && (!hi0.live || SUM_W'(lo.e2) + SUM_W'(lo.diff) <= SUM_W'(hi.e2));
+    end else begin
+      lower_second = lo0.live && (!hi1.live || SUM_W'(lo.e2) <= SUM_W'(hi.e2) + SUM_W'(hi.diff));
+    end
+
+    if (key_lo) begin
+      walk.sym = lo.sym;
+      lo_rest  = lo1;
+      hi_rest  = hi0;
+      lo_after = lo2;
+      hi_after = hi1;
+    end else begin
+      walk.sym = hi.sym;
+      lo_rest  = lo0;
+      hi_rest  = hi1;
+      lo_after = lo1;
+      hi_after = hi2;
+    end
+
+    walk.sat = 1'b0;
+    walk.next_live = lo_rest.live || hi_rest.live;
+    walk.next_metric = METRIC_MAX;
+    walk.next_sym = '0;
+    walk.lo = lo_rest;
+    walk.hi = hi_rest;
+
+    if (key == METRIC_MAX) begin
+      walk.sat = 1'b1;
+      walk.sym = lo0.live ? -max_sym : hi0.sym;
+      walk.lo = lo0;
+      walk.hi = hi0;
+      count = count_up(walk.sym, lo0.live, lo0.sym, hi0.live, hi0.sym, max_sym);
+      walk.next_live = count.live;
+      walk.next_sym = count.sym;
+      walk.lo.live = count.lower;
+    end else if (walk.next_live) begin
+      if (all_saturated(lo_rest.live, lo_rest.metric, hi_rest.live, hi_rest.metric)) begin
+        walk.sat = 1'b1;
+        walk.next_sym = lo_rest.live ? -max_sym : hi_rest.sym;
+      end else if (lower_second) begin
+        walk.next_metric = lo_rest.metric;
+        walk.next_sym = lo_rest.sym;
+        walk.lo = lo_after;
+      end else begin
+        walk.next_metric = hi_rest.metric;
+        walk.next_sym = hi_rest.sym;
+        walk.hi = hi_after;
+      end
+    end
+
+    // an empty slot must never come back from the tail
+    if (!live) begin
+      walk.sat = 1'b0;
+      walk.next_live = 1'b0;
+      walk.next_metric = METRIC_MAX;
+    end
+    return walk;
+  endfunction
+
+  // the precomputed child enters the frontier and the one after it is chosen
+  function automatic walk_t walk_step(walk_t walk, sq_t step, sym_t max_sym);
+    walk_t  next;
+    count_t count;
+    next = walk;
+    next.sym = walk.next_sym;
+    if (!walk.next_live) begin
+      next.next_live = 1'b0;
+    end else if (walk.sat) begin
+      count =
+          count_up(walk.next_sym, walk.lo.live, walk.lo.sym, walk.hi.live, walk.hi.sym, max_sym);
+      next.next_live = count.live;
+      next.next_sym = count.sym;
+      next.lo.live = count.lower;
+    end else if (!walk.lo.live && !walk.hi.live) begin
+      next.next_live = 1'b0;
+    end else if (all_saturated(walk.lo.live, walk.lo.metric, walk.hi.live, walk.hi.metric)) begin
+      next.sat = 1'b1;
+      next.next_metric = METRIC_MAX;
+      next.next_sym = walk.lo.live ? -max_sym : walk.hi.sym;
+    end else if (pick_lower(walk.lo.live, walk.lo.metric, walk.hi.live, walk.hi.metric)) begin
+      next.next_metric = walk.lo.metric;
+      next.next_sym = walk.lo.sym;
+      next.lo = side_next(walk.lo, step, -max_sym, 1'b0);
+    end else begin
+      next.next_metric = walk.hi.metric;
+      next.next_sym = walk.hi.sym;
+      next.hi = side_next(walk.hi, step, max_sym, 1'b1);
+    end
+    if (!next.next_live) next.next_metric = METRIC_MAX;
+    return next;
+  endfunction
+
+  // control
+  bank_state_e state_q;
+  logic [RANK_W-1:0] slot_q;
+  logic held_q;
+  tok_t tok_q;
+  logic [FILL-1:0] occupied_q;
+
+  // frontier and state file
+  key_t entry_q[FILL];
+  key_t entry_d[FILL];
+  walk_t walk_q[FILL];
+  sq_t step_q[FILL];
+  sym_t max_sym_q[FILL];
+  node_t payload_q[FILL];
+
+  logic fill_valid;
+  logic [RANK_W-1:0] fill_rank;
+  logic fill_last;
+  kids_t fill_kids;
+  logic retiring;
+  logic filling;
+  logic full;
+  logic token;
+  logic retire_last;
+  index_t fill_index;
+  index_t head_index;
+  walk_t walk_head;
+  sq_t step_head;
+  sym_t max_sym_head;
+  node_t payload_head;
+  key_t key_in;
+  logic [FILL-1:0] smaller;
+  logic [FILL-1:0] fill_before;
+  logic [FILL-1:0] occupied;
+
+  if (FILL == 1) begin : g_staged
+    // The root waits outside the frontier until its token arrives, because
+    // the bank may still be retiring the vector before it.
+    logic  staged_q;
+    kids_t staged_kids_q;
+
+    assign fill_valid = staged_q && (held_q || tok_valid_i) && !retiring;
+    assign fill_rank  = '0;
+    assign fill_last  = 1'b1;
+    assign fill_kids  = staged_kids_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) staged_q <= 1'b0;
+      else if (fill_valid_i) staged_q <= 1'b1;
+      else if (fill_valid) staged_q <= 1'b0;
+    end
+
+    always_ff @(posedge clk) begin
+      if (fill_valid_i) staged_kids_q <= fill_kids_i;
+    end
+
+`ifndef SYNTHESIS
+    a_staged_free :
+    assert property (@(posedge clk) disable iff (!rst_n) fill_valid_i |-> !staged_q)
+    else $error("root arrived before the previous root of its bank entered");
+
+    a_single_slot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      fill_valid_i |-> fill_rank_i == '0 && fill_last_i)
+    else $error("more than one parent at the root level");
+`endif
+  end else begin : g_direct
+    assign fill_valid = fill_valid_i;
+    assign fill_rank  = fill_rank_i;
+    assign fill_last  = fill_last_i;
+    assign fill_kids  = fill_kids_i;
+  end
+
+  assign retiring = (state_q == BANK_RETIRE);
+  assign filling = fill_valid;
+  assign full = (state_q == BANK_READY) || (fill_valid && fill_last);
+  assign token = held_q || tok_valid_i;
+  assign retire_last = retiring && (slot_q == LAST_SLOT);
+  assign fill_index = (FILL > 1) ? index_t'(fill_rank) : '0;
+  assign head_index = (FILL > 1) ? index_t'(entry_q[0].rank) : '0;
+
+  if (FILL > 1) begin : g_read
+    assign walk_head = walk_q[head_index];
+    assign step_head = step_q[head_index];
+    assign max_sym_head = max_sym_q[head_index];
+    assign payload_head = payload_q[head_index];
+  end else begin : g_read_single
+    assign walk_head = walk_q[0];
+    assign step_head = step_q[0];
+    assign max_sym_head = max_sym_q[0];
+    assign payload_head = payload_q[0];
+  end
+
+  // sequencing
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= BANK_IDLE;
+      slot_q <= '0;
+      held_q <= 1'b0;
+      occupied_q <= '0;
+    end else begin
+      if (retiring) begin
+        slot_q <= slot_q + 1'b1;
+        if (retire_last) state_q <= BANK_IDLE;
+      end else if (full && token) begin
+        state_q <= BANK_RETIRE;
+        slot_q  <= '0;
+      end else if (filling) begin
+        state_q <= fill_last ? BANK_READY : BANK_FILL;
+      end
+
+      if (tok_valid_i) held_q <= 1'b1;
+      else if (retire_last) held_q <= 1'b0;
+
+      if (filling) occupied_q <= FILL'({occupied, 1'b1});
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tok_valid_i) tok_q <= tok_i;
+  end
+
+  // key compare, one comparator per entry
+  always_comb begin
+    if (retiring) begin
+      key_in.dead   = !walk_head.next_live;
+      key_in.metric = walk_head.next_metric;
+      key_in.rank   = entry_q[0].rank;
+    end else begin
+      key_in.dead   = !fill_kids.node.live;
+      key_in.metric = fill_kids.node.live ? fill_kids.key : METRIC_MAX;
+      key_in.rank   = fill_rank;
+    end
+    occupied = (fill_rank == '0) ? '0 : occupied_q;
+    for (int i = 0; i < FILL; i++) begin
+      smaller[i] = (entry_q[i] < key_in);
+      fill_before[i] = occupied[i] && smaller[i];
+    end
+  end
+
+  // insert: retire drops the head and shifts down, fill shifts up
+  for (genvar i = 0; i < FILL; i++) begin : g_entry
+    logic next_before;
+    logic prev_before;
+    key_t next_entry;
+    key_t prev_entry;
+
+    if (i + 1 < FILL) begin : g_next
+      assign next_before = smaller[i+1];
+      assign next_entry  = entry_q[i+1];
+    end else begin : g_last
+      assign next_before = 1'b0;
+      assign next_entry  = entry_q[i];
+    end
+
+    if (i > 0) begin : g_prev
+      assign prev_before = fill_before[i-1];
+      assign prev_entry  = entry_q[i-1];
+    end else begin : g_first
+      assign prev_before = 1'b1;
+      assign prev_entry  = entry_q[i];
+    end
+
+    always_comb begin
+      entry_d[i] = entry_q[i];
+      if (retiring) begin
+        if (next_before) entry_d[i] = next_entry;
+        else if (i == 0 || smaller[i]) entry_d[i] = key_in;
+      end else if (filling && !fill_before[i]) begin
+        entry_d[i] = prev_before ? key_in : prev_entry;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < FILL; i++) entry_q[i] <= entry_d[i];
+  end
+
+  // state file, written by parent rank
+  always_ff @(posedge clk) begin
+    if (filling) begin
+      walk_q[fill_index] <= walk_start(
+          fill_kids.node.live,
+          fill_kids.node.metric,
+          fill_kids.key,
+          fill_kids.key_lo,
+          fill_kids.lo,
+          fill_kids.hi,
+          fill_kids.step,
+          fill_kids.max_sym
+      );
+      step_q[fill_index] <= fill_kids.step;
+      max_sym_q[fill_index] <= fill_kids.max_sym;
+      payload_q[fill_index] <= fill_kids.node;
+    end else if (retiring) begin
+      walk_q[head_index] <= walk_step(walk_head, step_head, max_sym_head);
+    end
+  end
+
+  // survivor
+  always_comb begin
+    node_o = payload_head;
+    node_o.valid = retiring;
+    node_o.first = retiring && (slot_q == '0);
+    node_o.live = retiring && !entry_q[0].dead && !tok_q.err &&
+        ({1'b0, slot_q} < tok_q.k) && (entry_q[0].metric <= tok_q.thr[ROW]);
+    node_o.rank = slot_q;
+    node_o.metric = entry_q[0].metric;
+    node_o.sym[ROW] = walk_head.sym;
+    tok_o = tok_q;
+    tok_o.valid = retiring && (slot_q == '0);
+  end
+
+  assign retire_o = retiring;
+
+`ifndef SYNTHESIS
+  logic sorted;
+  logic [METRIC_W:0] head_order;
+  assign head_order = {entry_q[0].dead, entry_q[0].metric};
+  always_comb begin
+    sorted = 1'b1;
+    for (int i = 0; i + 1 < FILL; i++) begin
+      if (!(entry_q[i] < entry_q[i+1])) sorted = 1'b0;
+    end
+  end
+
+  a_fill_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_valid |-> (state_q == BANK_IDLE && fill_rank == '0) ||
+                   (state_q == BANK_FILL && fill_rank != '0))
+  else $error("fill into a busy bank");
+
+  a_fill_rank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_valid && fill_rank != '0 |-> occupied_q == FILL'((1 << fill_rank) - 1))
+  else $error("fill slot out of order");
+
+  a_token_free :
+  assert property (@(posedge clk) disable iff (!rst_n) tok_valid_i |-> !held_q)
+  else $error("token while the bank holds one");
+
+  a_retire_full :
+  assert property (@(posedge clk) disable iff (!rst_n) retiring |-> &occupied_q)
+  else $error("retire from a partly filled bank");
+
+  a_sorted :
+  assert property (@(posedge clk) disable iff (!rst_n) retiring |-> sorted)
+  else $error("frontier out of order");
+
+  a_head_grows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    retiring && slot_q != '0 |-> head_order >= $past(
+      head_order
+  ))
+  else $error("frontier head decreased");
+`endif
+
+endmodule
