@@ -1,0 +1,209 @@
+module nks_babai_row
+  import nks_pkg::*;
+#(
+    parameter nks_cfg_t CFG = NKS_CFG,
+    parameter int ROW = 0,
+    parameter type tab_t = nks_row_tab_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic load_i,
+    input logic err_i,
+    input tab_t tab_i,
+
+    input logic decide_i,
+    input sval_t b_i,
+    input sval_t fold_sum_i,
+    input sval_t fold_carry_i,
+    input logic fold_fix_i,
+    output sym_t sym_o,
+    output logic [2*NUM_ODD-1:0] hot_o,
+    output sval_t next_o,
+
+    input  sval_t                        late_b_i,
+    input  sym_t                         late_sym_i,
+    output logic signed [       E_W-1:0] e_o,
+    output rval_t       [MAX_LEVELS-1:0] col_o
+);
+
+  localparam int POINTS = 2 * NUM_ODD;
+  localparam int MIDS = POINTS - 1;
+  localparam int CENTRE = NUM_ODD - 1;
+  localparam int MAG_W = SYM_W - 1;
+
+  typedef logic signed [E_W-1:0] err_t;
+
+  typedef struct packed {
+    logic active;
+    logic [MOD_W-1:0] mod;
+    logic [MIDS-1:0] below_bottom;
+    logic [MIDS-1:0] below_top;
+    mult_t [MIDS-1:0] mult;
+    sub_t [NUM_ODD-1:0] sub;
+    rval_t [MAX_LEVELS-1:0] col;
+  } row_t;
+
+  function automatic logic [1:0][S_W-1:0] csa(sval_t a, sval_t b, sval_t c, logic fix);
+    logic [S_W-1:0] sum;
+    logic [S_W-2:0] majority;
+    sum = a ^ b ^ c;
+    majority = (S_W - 1)'((a & b) | (a & c) | (b & c));
+    return {majority, fix, sum};
+  endfunction
+
+  // table slice, latched the cycle before the decision
+  row_t row_d;
+  row_t row;
+
+  always_comb begin
+    int unsigned half;
+    half = 1 << (tab_i.mod - 1);
+    row_d.active = tab_i.active && !err_i;
+    row_d.mod = tab_i.mod;
+    for (int p = 0; p < MIDS; p++) begin
+      row_d.below_bottom[p] = p < (POINTS / 2) - int'(half);
+      row_d.below_top[p] = p < (POINTS / 2) - 1 + int'(half);
+    end
+    for (int k = 0; k < MIDS; k++) row_d.mult[k] = tab_i.mult[k];
+    row_d.sub = tab_i.sub;
+    row_d.col = tab_i.col;
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_i) row <= row_d;
+  end
+
+  assign col_o = row.col;
+
+  // slicer against the midpoints rg * 2u
+  logic signed [E_W-1:0] bg;
+  logic [MIDS-1:0] above;
+  logic [MIDS-1:0] step;
+  logic [POINTS-1:0] hot;
+
+  assign bg = E_W'($signed(b_i[S_W-1:GRID_SHIFT]));
+
+  // Negative midpoints are compared as ~bg < m with a separate test for bg + m == 0, so no
+  // negated copy of the table is needed and the test stays one comparator deep.
+  always_comb begin
+    for (int p = 0; p < MIDS; p++) begin
+      err_t midpoint;
+      if (p > CENTRE) begin
+        midpoint = err_t'(row.mult[2*p-MIDS]);
+        above[p] = bg > midpoint;
+      end else if (p == CENTRE) begin
+        above[p] = bg > 0;
+      end else begin
+        midpoint = err_t'(row.mult[MIDS-2-2*p]);
+        above[p] = (~bg < midpoint) && ((bg ^ midpoint) != ((bg | midpoint) << 1));
+      end
+      step[p] = (above[p] || row.below_bottom[p]) && row.below_top[p];
+    end
+    for (int p = 0; p < POINTS; p++) begin
+      hot[p] = row.active && (p == 0 || step[p-1]) && (p == MIDS || !step[p]);
+    end
+  end
+
+  assign hot_o = hot;
+
+  always_comb begin
+    sym_o = '0;
+    for (int p = 0; p < POINTS; p++) begin
+      if (hot[p]) sym_o |= sym_t'(2 * p - MIDS);
+    end
+  end
+
+  if (ROW > 0) begin : g_next
+    // next row for every symbol, then one mux
+    sval_t candidate[POINTS];
+    sval_t zero;
+
+    always_comb begin
+      for (int p = 0; p < POINTS; p++) begin
+        logic [1:0][S_W-1:0] part;
+        if (p > CENTRE) begin
+          part = csa(fold_sum_i, fold_carry_i, ~sval_t'(row.sub[p-NUM_ODD]), fold_fix_i);
+          candidate[p] = part[0] + part[1] + sval_t'(1);
+        end else begin
+          part = csa(fold_sum_i, fold_carry_i, sval_t'(row.sub[CENTRE-p]), fold_fix_i);
+          candidate[p] = part[0] + part[1];
+        end
+      end
+      zero = fold_sum_i + fold_carry_i + sval_t'(fold_fix_i);
+    end
+
+    always_comb begin
+      next_o = row.active ? '0 : zero;
+      for (int p = 0; p < POINTS; p++) begin
+        if (hot[p]) next_o |= candidate[p];
+      end
+    end
+
+    // error of the decided symbol, the cycle after
+    logic signed [E_W-1:0] late_bg;
+    logic [MAG_W-2:0] late_half;
+    err_t late_point;
+
+    assign late_bg = E_W'($signed(late_b_i[S_W-1:GRID_SHIFT]));
+    assign late_half = (MAG_W - 1)'((late_sym_i[SYM_W-1] ? -late_sym_i : late_sym_i) >> 1);
+    assign late_point = err_t'(row.mult[2*late_half]);
+
+    always_comb begin
+      if (late_sym_i == '0) e_o = '0;
+      else if (late_sym_i[SYM_W-1]) e_o = late_bg + late_point;
+      else e_o = late_bg - late_point;
+    end
+
+  end else begin : g_last
+    // last row: its error is chosen with the symbol to save a cycle on C
+    err_t error[POINTS];
+
+    always_comb begin
+      for (int p = 0; p < POINTS; p++) begin
+        if (p > CENTRE) error[p] = bg - err_t'(row.mult[2*p-POINTS]);
+        else error[p] = bg + err_t'(row.mult[MIDS-1-2*p]);
+      end
+    end
+
+    always_comb begin
+      e_o = '0;
+      for (int p = 0; p < POINTS; p++) begin
+        if (hot[p]) e_o |= error[p];
+      end
+    end
+
+    assign next_o = '0;
+
+    logic unused;
+    assign unused = ^{fold_sum_i, fold_carry_i, fold_fix_i, late_b_i, late_sym_i, row.sub};
+  end
+
+  logic unused_tab;
+  assign unused_tab = ^{tab_i.step, tab_i.mult[NUM_MULT-1], tab_i.coef, b_i[GRID_SHIFT-1:0],
+                        late_b_i[GRID_SHIFT-1:0]};
+
+`ifndef SYNTHESIS
+  if (ROW < 0 || ROW >= CFG.levels) begin : g_row_check
+    $error("nks_babai_row: ROW %0d outside the build", ROW);
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+  logic in_reset;
+  assign in_reset = !rst_n;
+  default disable iff (in_reset);
+
+  logic [MAG_W-1:0] mag;
+  assign mag = sym_o[SYM_W-1] ? MAG_W'(-sym_o) : MAG_W'(sym_o);
+
+  a_mod_range :
+  assert property (decide_i && row.active |-> row.mod >= 1 && row.mod <= 4);
+  a_one_point :
+  assert property (decide_i && row.active |-> $onehot(hot));
+  a_sym_range :
+  assert property (decide_i |->
+      (row.active ? sym_o[0] && int'(mag) < (1 << row.mod) : sym_o == '0));
+`endif
+
+endmodule
