@@ -183,7 +183,8 @@ module nks_babai
     adm_meta.slot  = adm_i.slot;
     adm_meta.tag   = adm_i.tag;
     adm_meta.last  = adm_i.last;
-    for (int j = 0; j < LEVELS; j++) adm_z[j] = sval_t'($signed(adm_i.z[j]));
+    // explicit sign extension, because one simulator zero-extends the cast of a packed element
+    for (int j = 0; j < LEVELS; j++) adm_z[j] = {{(S_W - Z_W) {adm_i.z[j][Z_W-1]}}, adm_i.z[j]};
   end
 
   // root, one cycle after admission
