@@ -1,0 +1,77 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := ci
+
+BUILD ?= build
+BUILDS := large small
+TOP := nks_top
+
+include tools/tools.mk
+
+VERILATOR ?= verilator
+SLANG ?= slang
+VERILATOR_LINT = $(VERILATOR) --lint-only -Wall --top-module $(TOP) --Mdir $(BUILD)/lint/obj rtl/lint.vlt
+SLANG_LINT = $(SLANG) --top $(TOP) -Werror
+
+ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SLOW_LIBS = $(foreach group,AO INVBUF OA SEQ SIMPLE,$(wildcard $(ASAP7_LIB_DIR)/asap7sc7p5t_$(group)_RVT_SS_nldm_*.lib*))
+MACRO_LIBS = $(ASAP7_LIB_DIR)/fakeregfile_64x64.lib
+
+DV_MAKEFILE := dv/dv.mk
+MERGE_MAKEFILE := dv/merge/merge.mk
+
+# the merge testbench adds its own targets
+-include $(MERGE_MAKEFILE)
+
+LINT_TARGETS := $(addprefix lint-,$(BUILDS))
+ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
+
+need = for program in $(1); do \
+	  command -v $$program > /dev/null || { echo "error: $$program is not on PATH" >&2; exit 1; }; \
+	done
+
+.PHONY: ci lint elab test test-files synth clean $(LINT_TARGETS) $(ELAB_TARGETS)
+
+ci: lint elab test
+
+# lint
+lint: $(LINT_TARGETS)
+
+$(LINT_TARGETS): lint-%: rtl/nks_%.f rtl/lint.vlt
+	@$(call need,$(VERILATOR) $(SLANG))
+	@mkdir -p $(BUILD)/lint
+	$(VERILATOR_LINT) -f $< 2>&1 | tee $(BUILD)/lint/verilator-$*.log
+	$(SLANG_LINT) -f $< 2>&1 | tee $(BUILD)/lint/slang-$*.log
+
+# elaboration check
+elab: $(ELAB_TARGETS)
+
+$(ELAB_TARGETS): elab-%: rtl/nks_%.f
+	@$(call need,$(firstword $(ELAB_LINT)))
+	@mkdir -p $(BUILD)/elab
+	$(call elab_check,$(TOP),$<) 2>&1 | tee $(BUILD)/elab/$*.log
+	@if grep -Eq '$(ELAB_FAIL_PATTERN)' $(BUILD)/elab/$*.log; then \
+	  echo "error: elaboration of the $* build reports a latch, loop or driver fault" >&2; \
+	  exit 1; \
+	fi
+
+# tests
+test: test-files
+	$(MAKE) -f $(DV_MAKEFILE) test BUILD=$(BUILD)
+	$(MAKE) merge-test BUILD=$(BUILD)
+
+test-files:
+	@for file in $(DV_MAKEFILE) $(MERGE_MAKEFILE); do \
+	  [ -f $$file ] || { echo "error: $$file is missing, so the tests cannot run" >&2; exit 1; }; \
+	done
+
+# large build at the slow corner
+synth: rtl/nks_large.f syn/constraints.sdc
+	@$(call need,$(SYNTH))
+	@[ -n "$(SLOW_LIBS)" ] || { echo "error: no slow corner libraries in $(ASAP7_LIB_DIR)" >&2; exit 1; }
+	@mkdir -p $(BUILD)/synth
+	$(call synth_run,$(BUILD)/synth,rtl/nks_large.f,syn/constraints.sdc,$(SLOW_LIBS) $(MACRO_LIBS)) 2>&1 \
+	  | tee $(BUILD)/synth/synth.log
+
+clean:
+	$(if $(filter-out / .,$(BUILD)),rm -rf -- $(BUILD))

@@ -1,0 +1,7 @@
+`verilator_config
+
+// package constants are shared by every unit and build, so each build leaves some unread
+lint_off -rule UNUSEDPARAM -file "*rtl/nks_pkg.sv"
+
+// disable iff in the assertions samples rst_n at the clock, while the logic uses it only as an asynchronous reset
+lint_off -rule SYNCASYNCNET -file "*rtl/nks_*.sv" -match "*'rst_n'*"

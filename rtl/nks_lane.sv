@@ -1,0 +1,176 @@
+module nks_lane #(
+    parameter nks_pkg::nks_cfg_t CFG = nks_pkg::NKS_CFG,
+    parameter type node_t = nks_pkg::nks_node_t,
+    parameter type tok_t = nks_pkg::nks_tok_t,
+    parameter type kids_t = nks_pkg::nks_kids_t,
+    parameter type slot_t = nks_pkg::nks_slot_t,
+    parameter type tab_t = nks_pkg::nks_row_tab_t
+) (
+    input logic clk,
+    input logic rst_n,
+    input slot_t slot_i[nks_pkg::SLOTS],
+    input tab_t tab_i[nks_pkg::SLOTS][nks_pkg::MAX_LEVELS],
+    input node_t root_i,
+    input tok_t root_tok_i,
+    input tok_t babai_tok_i,
+    output node_t node_o,
+    output tok_t tok_o
+);
+
+  localparam int LEVELS = int'(CFG.levels);
+  localparam int K_MAX = int'(CFG.k_max);
+
+  node_t level_node[LEVELS];
+  tok_t  level_tok [LEVELS];
+
+  assign level_node[0] = root_i;
+  assign level_tok[0]  = root_tok_i;
+
+  for (genvar level = 1; level <= LEVELS; level++) begin : g_level
+    localparam int ROW = LEVELS - level;
+
+    tab_t row_tab[nks_pkg::SLOTS];
+    node_t parent;
+    tok_t parent_tok;
+    kids_t kids;
+    tok_t kids_tok;
+    tok_t merge_tok_in;
+    node_t survivor;
+    tok_t survivor_tok;
+
+    for (genvar slot = 0; slot < nks_pkg::SLOTS; slot++) begin : g_slot
+      assign row_tab[slot] = tab_i[slot][ROW];
+    end
+
+    assign parent = level_node[level-1];
+    assign parent_tok = level_tok[level-1];
+
+    nks_expand #(
+        .CFG(CFG),
+        .ROW(ROW),
+        .node_t(node_t),
+        .tok_t(tok_t),
+        .tab_t(tab_t),
+        .slot_t(slot_t),
+        .kids_t(kids_t)
+    ) u_expand (
+        .clk(clk),
+        .rst_n(rst_n),
+        .node_i(parent),
+        .tok_i(parent_tok),
+        .tab_i(row_tab),
+        .slot_i(slot_i),
+        .kids_o(kids),
+        .tok_o(kids_tok)
+    );
+
+    // the root bank retires on the babai token, which comes after the root
+    if (level == 1) begin : g_root_tok
+      assign merge_tok_in = babai_tok_i;
+    end else begin : g_kids_tok
+      assign merge_tok_in = kids_tok;
+    end
+
+    nks_merge #(
+        .CFG(CFG),
+        .ROW(ROW),
+        .FILL(level == 1 ? 1 : K_MAX),
+        .kids_t(kids_t),
+        .node_t(node_t),
+        .tok_t(tok_t)
+    ) u_merge (
+        .clk(clk),
+        .rst_n(rst_n),
+        .kids_i(kids),
+        .tok_i(merge_tok_in),
+        .node_o(survivor),
+        .tok_o(survivor_tok)
+    );
+
+    if (level < LEVELS) begin : g_cancel
+      nks_cancel #(
+          .CFG(CFG),
+          .ROW(ROW),
+          .node_t(node_t),
+          .tok_t(tok_t),
+          .tab_t(tab_t)
+      ) u_cancel (
+          .clk(clk),
+          .rst_n(rst_n),
+          .node_i(survivor),
+          .tok_i(survivor_tok),
+          .tab_i(row_tab),
+          .node_o(level_node[level]),
+          .tok_o(level_tok[level])
+      );
+    end else begin : g_last
+      assign node_o = survivor;
+      assign tok_o  = survivor_tok;
+    end
+
+`ifndef SYNTHESIS
+    tok_t parent_tok_held;
+
+    always_ff @(posedge clk) begin
+      if (parent_tok.valid) parent_tok_held <= parent_tok;
+    end
+
+    // tokens travel with slot 0
+    expand_keeps_token :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      kids_tok.valid |-> kids_tok == parent_tok_held);
+
+    expand_token_with_first :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      kids_tok.valid == (kids.node.valid && kids.node.first));
+
+    merge_token_with_first :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      survivor_tok.valid == (survivor.valid && survivor.first));
+`endif
+
+  end
+
+`ifndef SYNTHESIS
+
+  localparam logic [nks_pkg::VID_W-1:0] VID_STEP = nks_pkg::VID_W'(CFG.engines);
+
+  // token order on the lane
+  logic in_seen;
+  logic out_seen;
+  logic [nks_pkg::VID_W-1:0] in_vid;
+  logic [nks_pkg::VID_W-1:0] out_vid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_seen  <= 1'b0;
+      out_seen <= 1'b0;
+      in_vid   <= '0;
+      out_vid  <= '0;
+    end else begin
+      if (root_tok_i.valid) begin
+        in_seen <= 1'b1;
+        in_vid  <= root_tok_i.vid;
+      end
+      if (tok_o.valid) begin
+        out_seen <= 1'b1;
+        out_vid  <= tok_o.vid;
+      end
+    end
+  end
+
+  root_token_with_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    root_tok_i.valid == (root_i.valid && root_i.first));
+
+  root_vid_steps_by_engines :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    root_tok_i.valid && in_seen |-> root_tok_i.vid == in_vid + VID_STEP);
+
+  output_vid_steps_by_engines :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tok_o.valid && out_seen |-> tok_o.vid == out_vid + VID_STEP);
+
+`endif
+
+endmodule

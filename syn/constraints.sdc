@@ -1,0 +1,13 @@
+# asap7 libraries count time in picoseconds
+set clk_period 2083
+set clk_port [get_ports clk]
+
+create_clock -name clk -period $clk_period $clk_port
+
+set data_inputs [lsearch -inline -all -not -exact [all_inputs] $clk_port]
+
+# port budgets
+set_input_delay -clock clk -max [expr {0.2 * $clk_period}] $data_inputs
+set_input_delay -clock clk -min [expr {0.05 * $clk_period}] $data_inputs
+set_output_delay -clock clk -max [expr {0.2 * $clk_period}] [all_outputs]
+set_output_delay -clock clk -min [expr {0.05 * $clk_period}] [all_outputs]
