@@ -1,0 +1,90 @@
+# top-level testbench and reference model tests, run from the repository root
+
+BUILD ?= build
+DV_BUILD := $(BUILD)/dv
+DV_JOBS ?= 2
+DV_TOP ?= nks_top
+DV_PYTHON ?= python3
+DV_CXXFLAGS ?= -std=c++17
+DV_OPT_FAST ?= -O2
+DV_OPT_SLOW ?= -O0
+DV_TIMEOUT ?= 900
+DV_EXTRA_FLAGS ?=
+VERILATOR ?= verilator
+
+include tools/tools.mk
+
+MODEL_BUILD ?= $(BUILD)/model
+ifneq ($(wildcard dv/model/model.mk),)
+include dv/model/model.mk
+else
+.PHONY: model-test
+model-test:
+	@echo "error: dv/model/model.mk is missing" >&2
+	@exit 1
+endif
+
+# both simulator builds share the jobs budget
+.NOTPARALLEL:
+
+DV_BUILDS := large small
+DV_FILELIST_large ?= rtl/nks_large.f
+DV_FILELIST_small ?= rtl/nks_small.f
+DV_DEFINES_small := -DNKS_BUILD_SMALL
+DV_RTL = $(filter-out +% -%,$(shell cat $(DV_FILELIST_$(1)) 2> /dev/null))
+
+DV_SOURCES := dv/tb/main.cpp dv/tb/bench.cpp dv/tb/stimulus.cpp dv/tests/tests.cpp dv/model/nks_model.cpp
+DV_HEADERS := dv/tb/bench.h dv/tb/stimulus.h dv/tests/tests.h dv/model/nks_model.h
+DV_TESTS := dv/tests/tests.list
+DV_CASES := dv/tests/cases/channels.list
+DV_GENERATOR := dv/gen/make_cases.py dv/gen/check_gen.py $(wildcard dv/gen/nks_gen/*.py)
+
+# the set-up code of the generated model runs once, so it is compiled at -O0
+# to keep the build within the test budget, and never with -march=native
+dv_flags = --cc --exe --build -j $(DV_JOBS) --output-groups 0 --top-module $(DV_TOP) --prefix Vnks_top \
+  --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style $(DV_EXTRA_FLAGS) \
+  -CFLAGS "$(DV_CXXFLAGS) -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/tests -I$(CURDIR)/dv/model $(DV_DEFINES_$(1))" \
+  -MAKEFLAGS "OPT_FAST=$(DV_OPT_FAST) OPT_SLOW=$(DV_OPT_SLOW) OPT_GLOBAL=-O2" \
+  -f $(DV_FILELIST_$(1)) $(DV_DEFINES_$(1)) $(DV_EXTRA_$(1)) $(abspath $(DV_SOURCES)) -o Vnks_top
+
+need_tools = for program in $(1); do \
+	  command -v $$program > /dev/null || { echo "error: $$program is not on PATH" >&2; exit 1; }; \
+	done
+
+.PHONY: test test-verilator test-simulator dv-build dv-cases
+.PHONY: $(addprefix test-verilator-,$(DV_BUILDS)) $(addprefix test-simulator-,$(DV_BUILDS))
+
+test: model-test test-verilator test-simulator
+
+test-verilator: $(addprefix test-verilator-,$(DV_BUILDS))
+
+test-simulator: $(addprefix test-simulator-,$(DV_BUILDS))
+
+dv-build: $(foreach build,$(DV_BUILDS),$(DV_BUILD)/verilator-$(build)/Vnks_top $(DV_BUILD)/simulator-$(build)/Vnks_top)
+
+.SECONDEXPANSION:
+
+$(DV_BUILD)/verilator-%/Vnks_top: $$(DV_FILELIST_$$*) $$(call DV_RTL,$$*) $(DV_SOURCES) $(DV_HEADERS)
+	@$(call need_tools,$(VERILATOR) g++)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(call dv_flags,$*) -Mdir $(@D) > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+
+$(DV_BUILD)/simulator-%/Vnks_top: $$(DV_FILELIST_$$*) $$(call DV_RTL,$$*) $(DV_SOURCES) $(DV_HEADERS)
+	@$(call need_tools,$(firstword $(SIM_VERILATE)) g++)
+	@mkdir -p $(@D)
+	$(SIM_VERILATE) $(call dv_flags,$*) -Mdir $(@D) > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+
+$(DV_BUILD)/cases/stamp: $(DV_CASES) $(DV_GENERATOR)
+	@$(call need_tools,$(DV_PYTHON))
+	@mkdir -p $(@D)
+	$(DV_PYTHON) dv/gen/check_gen.py
+	dv/tests/make_case_set.sh $(DV_PYTHON) $(DV_CASES) $(@D)
+	@touch $@
+
+dv-cases: $(DV_BUILD)/cases/stamp
+
+$(addprefix test-verilator-,$(DV_BUILDS)): test-verilator-%: $(DV_BUILD)/verilator-%/Vnks_top $(DV_BUILD)/cases/stamp $(DV_TESTS)
+	dv/tests/run_tests.sh $< $* verilator $(DV_TESTS) $(DV_BUILD)/cases $(DV_BUILD)/logs/verilator-$* $(DV_TIMEOUT)
+
+$(addprefix test-simulator-,$(DV_BUILDS)): test-simulator-%: $(DV_BUILD)/simulator-%/Vnks_top $(DV_BUILD)/cases/stamp $(DV_TESTS)
+	dv/tests/run_tests.sh $< $* simulator $(DV_TESTS) $(DV_BUILD)/cases $(DV_BUILD)/logs/simulator-$* $(DV_TIMEOUT)

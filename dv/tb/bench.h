@@ -1,0 +1,185 @@
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "nks_model.h"
+#include "stimulus.h"
+
+class Vnks_top;
+class VerilatedContext;
+class VerilatedVcdC;
+
+namespace nks_tb {
+
+namespace reg {
+constexpr uint32_t kId = 0x000;
+constexpr uint32_t kBuild = 0x004;
+constexpr uint32_t kCtrl = 0x008;
+constexpr uint32_t kStatus = 0x00C;
+constexpr uint32_t kErr = 0x010;
+constexpr uint32_t kIrqMask = 0x014;
+constexpr uint32_t kAlphaLo = 0x020;
+constexpr uint32_t kAlphaHi = 0x024;
+}  // namespace reg
+
+class Options {
+ public:
+  Options(int argc, char** argv);
+  bool has(const std::string& name) const { return values_.count(name) != 0; }
+  std::string text(const std::string& name, const std::string& fallback) const;
+  long number(const std::string& name, long fallback) const;
+  double real(const std::string& name, double fallback) const;
+  std::vector<int> list(const std::string& name, const std::vector<int>& fallback) const;
+  // "a:b" as a range, a single value as both ends
+  void range(const std::string& name, int* low, int* high) const;
+
+ private:
+  std::map<std::string, std::string> values_;
+};
+
+struct Traffic {
+  double ctx_valid = 0.8;
+  double vec_valid = 0.8;
+  double llr_ready = 0.8;
+  int ready_burst = 0;
+  bool contexts_enabled = true;
+  bool serial_host = false;
+  bool sparse = false;
+};
+
+class Bench {
+ public:
+  Bench(const nks::Build& build, VerilatedContext* context, uint64_t seed);
+  ~Bench();
+
+  const nks::Build build;
+  nks::Model model;
+  std::mt19937_64 rng;
+  Traffic traffic;
+  Scenario scenario;
+
+  // results
+  void check(bool ok, const std::string& what);
+  void note(const std::string& what);
+  long passed() const { return passed_; }
+  long failed() const { return failed_; }
+
+  // reset with an optional APB read completing at the first edge after release
+  void reset(int cycles, int e0_read_addr = -1);
+  void step();
+  void run(long cycles);
+  bool drain(long limit);
+  bool idle() const;
+  void settle(int cycles);
+
+  uint32_t apb_read(uint32_t addr, bool* slverr = nullptr);
+  bool apb_write(uint32_t addr, uint32_t data, uint8_t strb = 0xF);
+  void apb_post_write(uint32_t addr, uint32_t data, uint8_t strb = 0xF);
+  bool apb_busy() const { return apb_state_ != ApbState::kIdle || apb_queued_; }
+
+  long cycle() const { return cycle_; }
+  int sent_vectors() const { return handshakes_; }
+  int discarded_vectors() const { return discarded_; }
+  int received_vectors() const { return received_; }
+  int outstanding() const { return static_cast<int>(in_flight_.size()); }
+  bool all_sent() const;
+
+  void set_watchdog(long cycles) { watchdog_limit_ = cycles; }
+  void set_cycle_limit(long cycles) { cycle_limit_ = cycles; }
+  void check_irq_quiet(bool on) { irq_quiet_ = on; }
+  bool hung() const { return hung_; }
+  bool verbose = false;
+
+  // measurements
+  std::vector<int> latencies;
+  std::vector<long> handshake_cycles;
+  long fallbacks = 0;
+  long saturated = 0;
+  long errors = 0;
+  long bit_errors = 0;
+  long bits_checked = 0;
+  uint32_t e0_read_data = 0;
+  bool e0_read_done = false;
+  bool e0_stream_transfer = false;
+
+  void report_stats(const std::string& name) const;
+  // false when the model was built without tracing
+  bool open_trace(const std::string& path);
+
+ private:
+  enum class ApbState { kIdle, kSetup, kAccess };
+
+  void drive();
+  void settle_eval();
+  void sample_and_clock();
+  void compare_beat(int vector_index);
+  void restart_streams();
+
+  std::unique_ptr<Vnks_top> top_;
+  std::unique_ptr<VerilatedVcdC> trace_;
+  VerilatedContext* context_;
+  long cycle_ = 0;
+  long passed_ = 0;
+  long failed_ = 0;
+  int messages_ = 0;
+  bool in_reset_ = true;
+  long release_cycle_ = -1;
+
+  // context stream
+  int next_context_ = 0;
+  int next_beat_ = 0;
+  int contexts_done_ = 0;
+  bool ctx_valid_ = false;
+  bool ctx_fired_ = false;
+  std::vector<long> context_done_cycle_;
+
+  // vector stream
+  int next_vector_ = 0;
+  bool vec_valid_ = false;
+  bool vec_fired_ = false;
+
+  // output side
+  bool llr_ready_ = false;
+  int ready_run_ = 0;
+  int ready_low_ = 0;
+  std::deque<int> in_flight_;
+  std::vector<bool> qualified_;
+  int valid_seen_for_ = -1;
+  int received_ = 0;
+  int handshakes_ = 0;
+  int discarded_ = 0;
+  int most_ahead_ = 0;
+  bool held_valid_ = false;
+  uint64_t held_words_[4] = {};
+  uint64_t held_user_ = 0;
+  bool held_last_ = false;
+  long quiet_cycles_ = 0;
+  long quiet_valid_ = 0;
+  long quiet_ready_ = 0;
+  long watchdog_limit_ = 4000;
+  long cycle_limit_ = 400000;
+  bool hung_ = false;
+  bool irq_quiet_ = true;
+  size_t violations_seen_ = 0;
+
+  // apb
+  ApbState apb_state_ = ApbState::kIdle;
+  bool apb_queued_ = false;
+  bool apb_write_ = false;
+  uint32_t apb_addr_ = 0;
+  uint32_t apb_data_ = 0;
+  uint8_t apb_strb_ = 0;
+  bool apb_done_ = false;
+  uint32_t apb_rdata_ = 0;
+  bool apb_slverr_ = false;
+  bool enable_ = true;
+  long disable_cycle_ = -1;
+};
+
+}  // namespace nks_tb

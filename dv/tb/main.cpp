@@ -1,0 +1,33 @@
+#include <cstdio>
+
+#include "bench.h"
+#include "tests.h"
+#include "verilated.h"
+
+int main(int argc, char** argv) {
+  VerilatedContext context;
+  context.commandArgs(argc, argv);
+  context.fatalOnError(false);
+  nks_tb::Options options(argc, argv);
+
+#ifdef NKS_BUILD_SMALL
+  const nks::Build build = nks::Build::small();
+#else
+  const nks::Build build = nks::Build::large();
+#endif
+
+  std::string test = options.text("test", "");
+  long seed = options.number("seed", 1);
+  nks_tb::Bench bench(build, &context, static_cast<uint64_t>(seed));
+  bench.verbose = options.has("verbose");
+  if (options.has("trace") && !bench.open_trace(options.text("trace", "nks_top.vcd"))) {
+    std::printf("+trace needs a model built with tracing\n");
+  }
+  if (!nks_tb::run_test(test, &bench, options)) {
+    std::printf("unknown test '%s'\n", test.c_str());
+    std::printf("%s seed %ld: 0 passed, 1 failed\n", test.c_str(), seed);
+    return 2;
+  }
+  std::printf("%s seed %ld: %ld passed, %ld failed\n", test.c_str(), seed, bench.passed(), bench.failed());
+  return bench.failed() == 0 ? 0 : 1;
+}

@@ -1,0 +1,52 @@
+#!/usr/bin/env bash
+# usage: run_tests.sh BINARY BUILD SIMULATOR LIST CASE_DIR LOG_DIR TIMEOUT
+set -u
+
+binary=$1
+build=$2
+simulator=$3
+list=$4
+cases=$5
+logs=$6
+limit=$7
+
+mkdir -p "$logs"
+passed=0
+failed=0
+failures=()
+line_number=0
+
+while read -r line_build sims test seed options; do
+  line_number=$((line_number + 1))
+  case "$line_build" in '' | '#'*) continue ;; esac
+  [ "$line_build" = "$build" ] || continue
+  case "$simulator" in
+    verilator) [[ $sims == *v* ]] || continue ;;
+    simulator) [[ $sims == *s* ]] || continue ;;
+  esac
+  options=${options//@CASES@/$cases}
+  log="$logs/$line_number-$test-$seed.log"
+
+  # shellcheck disable=SC2086
+  timeout "$limit" "$binary" +test="$test" +seed="$seed" $options \
+    +verilator+seed+"$seed" +verilator+rand+reset+2 < /dev/null > "$log" 2>&1
+  status=$?
+
+  closing=$(grep -E ' [0-9]+ passed, [0-9]+ failed$' "$log" | tail -n 1)
+  if [ "$status" -eq 0 ] && [ -n "$closing" ]; then
+    passed=$((passed + 1))
+    echo "$build $simulator $closing"
+  else
+    failed=$((failed + 1))
+    failures+=("$log")
+    [ "$status" -eq 124 ] && closing="timed out after $limit s"
+    echo "$build $simulator FAILED ${closing:-$test seed $seed: exit status $status} (log $log)"
+  fi
+done < "$list"
+
+echo "$build $simulator tests: $passed passed, $failed failed"
+for log in "${failures[@]}"; do
+  echo "--- $log"
+  grep -E '^(FAIL|mismatch|  )' "$log" | head -n 20
+done
+[ "$failed" -eq 0 ] && [ "$passed" -gt 0 ]
