@@ -1,0 +1,238 @@
+#!/usr/bin/env python3
+"""Apply each selected mutant to a copy of the sources and run its test."""
+
+import argparse
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.abspath(os.path.join(HERE, '..', '..'))
+sys.dont_write_bytecode = True
+sys.path.insert(0, HERE)
+from draw import read_table  # noqa: E402
+
+COPIED = ['Makefile', 'rtl', 'dv', 'tools', 'include', 'syn']
+FILE_LISTS = ['rtl/nks_large.f', 'rtl/nks_small.f']
+CLOSING = re.compile(r'(\d+) passed, (\d+) failed\s*$', re.M)
+MAKE_VARIABLES = ('MAKEFLAGS', 'MFLAGS', 'MAKELEVEL', 'MAKEOVERRIDES')
+
+
+def run(command, log, cwd, limit=None, shell=False):
+    """Run a command in its own process group, return (status, timed out)."""
+    env = {key: value for key, value in os.environ.items() if key not in MAKE_VARIABLES}
+    with open(log, 'w') as output:
+        process = subprocess.Popen(command, cwd=cwd, stdout=output, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, env=env, shell=shell,
+                                   start_new_session=True)
+        try:
+            return process.wait(timeout=limit), False
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGTERM)
+            try:
+                process.wait(timeout=30)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+            return None, True
+
+
+def build_check(folder, path, log):
+    """Lint the module of the changed file in both builds; warnings do not count."""
+    top = os.path.splitext(os.path.basename(path))[0]
+    verilator = os.environ.get('VERILATOR', 'verilator')
+    for file_list in FILE_LISTS:
+        command = [verilator, '--lint-only', '-Wno-fatal', '-Wno-lint', '-Wno-style',
+                   '--top-module', top, '-f', file_list]
+        status, _ = run(command, log, folder, limit=600)
+        if status != 0:
+            return False
+    return True
+
+
+def last_line(log, prefix=None):
+    """First line of a log that starts with the prefix, else its last line."""
+    with open(log, errors='replace') as text:
+        lines = [line.strip() for line in text.read().splitlines() if line.strip()]
+    marked = [line for line in lines if prefix and line.startswith(prefix)]
+    if marked:
+        return marked[0][:100]
+    return lines[-1][:100] if lines else 'no output'
+
+
+def test_command(row, template):
+    if template:
+        return template.replace('{test}', row['test']), True
+    makefile, target = row['test'].split(':', 1)
+    return ['make', '-f', makefile] + target.split() + ['BUILD=build'], False
+
+
+def make_copy(folder):
+    if os.path.exists(folder):
+        shutil.rmtree(folder)
+    os.makedirs(folder)
+    for name in COPIED:
+        source = os.path.join(ROOT, name)
+        if os.path.isdir(source):
+            shutil.copytree(source, os.path.join(folder, name),
+                            ignore=shutil.ignore_patterns('__pycache__'))
+        elif os.path.exists(source):
+            shutil.copy2(source, folder)
+
+
+def run_test(folder, row, args):
+    """Outcome of the row's test in a copy: killed, survived, time-out or build error."""
+    log = os.path.join(folder, 'test.log')
+    command, shell = test_command(row, args.command)
+    status, timed_out = run(command, log, folder, limit=args.timeout, shell=shell)
+    with open(log, errors='replace') as text:
+        closing = [match for match in CLOSING.finditer(text.read()) if int(match.group(2))]
+    if timed_out:
+        return 'time-out', 'stopped after %d s' % args.timeout
+    if status == 0:
+        return 'survived', last_line(log)
+    if closing:
+        return 'killed', closing[-1].group(0).strip()
+    return 'build error', 'test ended without a failed check: ' + last_line(log)
+
+
+def baseline(test, index, args):
+    """The row's test on an unchanged copy, which must pass."""
+    folder = os.path.join(args.work, 'baseline-%d' % index)
+    make_copy(folder)
+    outcome, note = run_test(folder, {'test': test}, args)
+    return outcome == 'survived', note
+
+
+def mutant(row, args):
+    started = time.time()
+    folder = os.path.join(args.work, row['id'])
+    result = {'row': row, 'note': ''}
+    make_copy(folder)
+
+    # one-line change, only where the old text still stands
+    path = os.path.join(folder, row['file'])
+    number = int(row['line'])
+    lines = open(path).read().split('\n') if os.path.exists(path) else []
+    if number > len(lines) or lines[number - 1].strip() != row['old']:
+        result.update(result='line gone', seconds=time.time() - started)
+        return result
+    indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row['new']
+    with open(path, 'w') as changed:
+        changed.write('\n'.join(lines))
+
+    if not build_check(folder, path, os.path.join(folder, 'build-check.log')):
+        result.update(result='build error', seconds=time.time() - started,
+                      note=last_line(os.path.join(folder, 'build-check.log'), '%Error'))
+        return result
+
+    outcome, note = run_test(folder, row, args)
+    result.update(result=outcome, seconds=time.time() - started, note=note)
+    if outcome == 'killed' and not args.keep:
+        shutil.rmtree(os.path.join(folder, 'build'), ignore_errors=True)
+    return result
+
+
+def read_list(path):
+    if not os.path.exists(path):
+        sys.exit('error: %s is missing, so no unit is selected' % path)
+    with open(path) as text:
+        return [line.split('#')[0].strip() for line in text
+                if line.split('#')[0].strip()]
+
+
+def read_waivers(path):
+    waivers = {}
+    for row in read_table(path):
+        if not row.get('reason', '').strip():
+            sys.exit('error: waiver %s in %s has no reason' % (row.get('id'), path))
+        waivers[row['id']] = row['reason'].strip()
+    if len(waivers) > 2:
+        sys.exit('error: %s waives %d mutants, at most two are allowed' % (path, len(waivers)))
+    return waivers
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument('--table', default=os.path.join(HERE, 'mutants.tsv'))
+    parser.add_argument('--waivers', default=os.path.join(HERE, 'waivers.tsv'))
+    parser.add_argument('--unit', action='append', default=[], help='run the rows of this unit')
+    parser.add_argument('--units-file', help='run the rows of the units listed in this file')
+    parser.add_argument('--id', action='append', default=[], help='run this row')
+    parser.add_argument('--work', default=os.path.join(ROOT, 'build', 'mutants'))
+    parser.add_argument('--timeout', type=int, default=1800, help='wall clock limit a mutant, s')
+    parser.add_argument('--jobs', type=int, default=1, choices=(1, 2))
+    parser.add_argument('--command', help='shell command run in the copy instead of the row test; '
+                        '{test} stands for the test column')
+    parser.add_argument('--keep', action='store_true', help='keep the build of killed mutants')
+    parser.add_argument('--no-baseline', action='store_true',
+                        help='skip the run of each test on an unchanged copy')
+    args = parser.parse_args()
+    args.work = os.path.abspath(args.work)
+
+    if not os.path.exists(args.table):
+        sys.exit('error: %s is missing, so no mutant can run' % args.table)
+    rows = read_table(args.table)
+    waivers = read_waivers(args.waivers) if os.path.exists(args.waivers) else {}
+    units = list(args.unit)
+    if args.units_file:
+        units += read_list(args.units_file)
+    for unit in units:
+        if not any(row['unit'] == unit for row in rows):
+            sys.exit('error: %s has no rows for unit %s' % (args.table, unit))
+    for identifier in args.id:
+        if not any(row['id'] == identifier for row in rows):
+            sys.exit('error: %s has no row %s' % (args.table, identifier))
+    selected = [row for row in rows if row['unit'] in units or row['id'] in args.id]
+    if not units and not args.id and not args.units_file:
+        selected = rows
+    if not selected:
+        print('no units selected')
+        print('0 passed, 0 failed')
+        return 0
+
+    os.makedirs(args.work, exist_ok=True)
+    broken = {}
+    if not args.no_baseline:
+        for index, test in enumerate(sorted({row['test'] for row in selected})):
+            passes, note = baseline(test, index, args)
+            print('baseline %s: %s' % (test, 'passed' if passes else 'FAILED, ' + note), flush=True)
+            if not passes:
+                broken[test] = note
+    results = [{'row': row, 'result': 'baseline failed', 'seconds': 0, 'note': broken[row['test']]}
+               for row in selected if row['test'] in broken]
+    runnable = [row for row in selected if row['test'] not in broken]
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results += list(pool.map(lambda row: mutant(row, args), runnable))
+    results.sort(key=lambda result: selected.index(result['row']))
+
+    print('%-5s %-7s %-8s %-32s %-10s %-18s %6s  %s' %
+          ('id', 'unit', 'kind', 'line', 'operator', 'result', 'time', 'note'))
+    passed = failed = 0
+    for result in results:
+        row = result['row']
+        outcome = result['result']
+        if outcome == 'killed':
+            passed += 1
+        elif row['id'] in waivers:
+            outcome += ' (waived)'
+        else:
+            failed += 1
+        print('%-5s %-7s %-8s %-32s %-10s %-18s %5.0fs  %s' %
+              (row['id'], row['unit'], row['kind'], '%s:%s' % (row['file'], row['line']),
+               row['operator'], outcome, result['seconds'], result['note']))
+    for identifier, reason in sorted(waivers.items()):
+        if any(result['row']['id'] == identifier for result in results):
+            print('waived %s: %s' % (identifier, reason))
+    print('%d passed, %d failed' % (passed, failed))
+    return 1 if failed else 0
+
+
+if __name__ == '__main__':
+    sys.exit(main())
