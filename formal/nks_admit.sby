@@ -1,0 +1,27 @@
+# slot ring and admission with a loader, pipeline and output model around them
+# slots: ownership, freeing of an idle closed slot, binding to open slots,
+# allocation order; unbounded (abc pdr)
+# flow: admission spacing, credit range and count, progress of a ready head
+# vector; unbounded (abc pdr)
+
+[tasks]
+slots
+flow
+
+[options]
+mode prove
+timeout 400
+
+[engines]
+abc pdr
+
+[script]
+slots: read_slang -DSYNTHESIS -DNKS_ADMIT_SLOTS nks_pkg.sv nks_ctx_ring.sv nks_admit.sv nks_admit_check.sv --top nks_admit_check
+flow: read_slang -DSYNTHESIS -DNKS_ADMIT_FLOW nks_pkg.sv nks_ctx_ring.sv nks_admit.sv nks_admit_check.sv --top nks_admit_check
+prep -top nks_admit_check
+
+[files]
+../rtl/nks_pkg.sv
+../rtl/nks_ctx_ring.sv
+../rtl/nks_admit.sv
+nks_admit_check.sv

@@ -1,0 +1,262 @@
+module nks_admit_check
+  import nks_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic accept_en,
+    input logic vec_tvalid,
+    input logic [VEC_DATA_W-1:0] vec_tdata,
+    input logic [VEC_USER_W-1:0] vec_tuser,
+    input logic vec_tlast,
+
+    input logic alloc_request,
+    input logic [TAG_W-1:0] alloc_tag,
+    input logic alloc_poisoned,
+    input logic open_request,
+    input logic hold_request,
+
+    input logic release_request,
+    input logic [SLOT_W-1:0] release_choice,
+    input logic credit_request
+);
+
+  localparam int COUNT_W = VID_W + 1;
+  localparam int CREDIT_W = $clog2(OUT_DEPTH + 1);
+  localparam int ALLOC_W = SLOT_W + 1;
+  localparam logic [COUNT_W-1:0] DEPTH = COUNT_W'(OUT_DEPTH);
+
+  // start in reset
+  logic initial_q = 1'b1;
+
+  always_ff @(posedge clk) initial_q <= 1'b0;
+
+  always_comb begin
+    if (initial_q) assume (!rst_n);
+  end
+
+  // units under test, wired as in nks_ctx
+  nks_slot_t slot[SLOTS];
+  logic alloc;
+  logic alloc_free;
+  logic [SLOT_W-1:0] alloc_ptr;
+  logic open;
+  logic [SLOT_W-1:0] open_slot;
+  logic [SLOTS-1:0] hold;
+  logic [SLOT_W-1:0] oldest;
+  logic [SLOTS-1:0] live;
+  logic [SLOTS-1:0] slot_open;
+  logic [$clog2(SLOTS+1)-1:0] free_slots;
+  logic close;
+  logic [SLOT_W-1:0] close_ptr;
+  logic bind_vector;
+  logic [SLOT_W-1:0] bind_slot;
+  logic release_valid;
+  logic [SLOT_W-1:0] release_slot;
+  logic credit;
+  logic vec_tready;
+  nks_adm_t adm;
+  logic err_stale;
+  logic err_unmatched;
+  logic [CREDIT_W-1:0] free_credits;
+  logic busy;
+
+  nks_ctx_ring u_ring (
+      .clk(clk),
+      .rst_n(rst_n),
+      .alloc_i(alloc),
+      .open_i(open),
+      .open_slot_i(open_slot),
+      .hold_i(hold),
+      .close_i(close),
+      .close_ptr_i(close_ptr),
+      .bind_i(bind_vector),
+      .bind_slot_i(bind_slot),
+      .release_i(release_valid),
+      .release_slot_i(release_slot),
+      .alloc_ptr_o(alloc_ptr),
+      .alloc_free_o(alloc_free),
+      .oldest_o(oldest),
+      .live_o(live),
+      .open_o(slot_open),
+      .free_slots_o(free_slots)
+  );
+
+  nks_admit u_admit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .accept_en_i(accept_en),
+      .vec_tvalid(vec_tvalid),
+      .vec_tready(vec_tready),
+      .vec_tdata(vec_tdata),
+      .vec_tuser(vec_tuser),
+      .vec_tlast(vec_tlast),
+      .slot_i(slot),
+      .oldest_i(oldest),
+      .live_i(live),
+      .open_i(slot_open),
+      .close_o(close),
+      .close_ptr_o(close_ptr),
+      .bind_o(bind_vector),
+      .bind_slot_o(bind_slot),
+      .credit_i(credit),
+      .adm_o(adm),
+      .err_stale_o(err_stale),
+      .err_unmatched_o(err_unmatched),
+      .free_credits_o(free_credits),
+      .busy_o(busy)
+  );
+
+  // loader model: allocation when the next slot is free, opening in allocation order
+  logic [ALLOC_W-1:0] allocated_q;
+  logic [ALLOC_W-1:0] opened_q;
+  logic [SLOT_W-1:0] newest_q;
+  logic newest_valid_q;
+
+  assign alloc = alloc_request && alloc_free;
+  assign open = open_request && opened_q != allocated_q;
+  assign open_slot = opened_q[SLOT_W-1:0];
+
+  always_comb begin
+    hold = '0;
+    hold[newest_q] = hold_request && newest_valid_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      allocated_q <= '0;
+      opened_q <= '0;
+      newest_q <= '0;
+      newest_valid_q <= 1'b0;
+      for (int s = 0; s < SLOTS; s++) slot[s] <= '0;
+    end else begin
+      allocated_q <= allocated_q + ALLOC_W'(alloc);
+      opened_q <= opened_q + ALLOC_W'(open);
+      if (alloc) begin
+        newest_q <= alloc_ptr;
+        newest_valid_q <= 1'b1;
+        slot[alloc_ptr].tag <= alloc_tag;
+        slot[alloc_ptr].poisoned <= alloc_poisoned;
+      end
+    end
+  end
+
+  // vectors in flight, by slot, and credits
+  logic [COUNT_W-1:0] in_flight_q[SLOTS];
+  logic [COUNT_W-1:0] admitted_q;
+  logic [COUNT_W-1:0] returned_q;
+
+  assign release_valid = release_request && in_flight_q[release_choice] != '0;
+  assign release_slot = release_choice;
+  assign credit = credit_request && admitted_q != returned_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < SLOTS; s++) in_flight_q[s] <= '0;
+      admitted_q <= '0;
+      returned_q <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        in_flight_q[s] <= in_flight_q[s] + COUNT_W'(bind_vector && bind_slot == SLOT_W'(s))
+            - COUNT_W'(release_valid && release_slot == SLOT_W'(s));
+      end
+      admitted_q <= admitted_q + COUNT_W'(adm.valid);
+      returned_q <= returned_q + COUNT_W'(credit);
+    end
+  end
+
+  // upstream holds a stalled vector
+  logic running_q;
+  logic stalled_q;
+  logic [VEC_DATA_W+VEC_USER_W:0] stalled_beat_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q <= 1'b0;
+      stalled_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+      stalled_q <= vec_tvalid && !vec_tready;
+    end
+  end
+
+  always_ff @(posedge clk) stalled_beat_q <= {vec_tdata, vec_tuser, vec_tlast};
+
+  always_comb begin
+    if (rst_n && stalled_q) begin
+      assume (vec_tvalid);
+      assume ({vec_tdata, vec_tuser, vec_tlast} == stalled_beat_q);
+    end
+  end
+
+  // observation counters
+  logic [2:0] since_admit_q;
+  logic [2:0] waited_q;
+  logic [SLOTS-1:0] idle_closed_q;
+  logic head_ready;
+
+  assign head_ready = u_admit.filled_q[0] && live[oldest] && slot_open[oldest]
+      && slot[oldest].tag == u_admit.head.tag && free_credits != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_admit_q <= 3'd7;
+      waited_q <= '0;
+      idle_closed_q <= '0;
+    end else begin
+      if (adm.valid) since_admit_q <= 3'd1;
+      else if (since_admit_q != 3'd7) since_admit_q <= since_admit_q + 1'b1;
+      if (head_ready && !bind_vector) waited_q <= waited_q + 1'b1;
+      else waited_q <= '0;
+      for (int s = 0; s < SLOTS; s++) begin
+        idle_closed_q[s] <= u_ring.state_q[s] == 2'd3 && in_flight_q[s] == '0
+            && !u_ring.pending_q[s] && !hold[s];
+      end
+    end
+  end
+
+`ifdef NKS_ADMIT_SLOTS
+  // exclusive ownership
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot
+    always_comb begin
+      if (rst_n && u_ring.state_q[s] == 2'd0) assert (in_flight_q[s] == '0);
+      if (rst_n && alloc && alloc_ptr == SLOT_W'(s)) assert (in_flight_q[s] == '0);
+    end
+
+    // an idle closed slot is freed in the next cycle
+    always_comb begin
+      if (rst_n && idle_closed_q[s]) assert (u_ring.state_q[s] == 2'd0);
+    end
+  end
+
+  always_comb begin
+    if (rst_n && bind_vector) assert (slot_open[bind_slot]);
+  end
+
+  // allocation in ring order
+  always_comb begin
+    if (rst_n) assert (alloc_ptr == allocated_q[SLOT_W-1:0]);
+  end
+`endif
+
+`ifdef NKS_ADMIT_FLOW
+  // admissions at least a period apart
+  always_comb begin
+    if (rst_n && adm.valid) assert (since_admit_q >= 3'(PERIOD));
+  end
+
+  // credits stay within 0..64 and match the outstanding beats
+  always_comb begin
+    if (rst_n) begin
+      assert (free_credits <= CREDIT_W'(OUT_DEPTH));
+      assert (COUNT_W'(free_credits) == DEPTH - (admitted_q - returned_q) - COUNT_W'(adm.valid));
+    end
+  end
+
+  // a ready head vector is admitted within a period
+  always_comb begin
+    if (rst_n) assert (waited_q < 3'(PERIOD));
+  end
+`endif
+
+endmodule
