@@ -1,0 +1,197 @@
+module nks_merge_check
+  import nks_pkg::*;
+#(
+    parameter int K_MAX = 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic start,
+    input logic parent_live,
+    input metric_t parent_metric,
+    input logic signed [5:0] parent_b,
+    input logic [1:0] row_grid,
+    input logic wide,
+    input logic [K_W-1:0] tok_k,
+    input metric_t tok_thr,
+    input logic tok_err
+);
+
+  localparam nks_cfg_t CFG = '{layers: 1, levels: 2, k_max: K_MAX, engines: 2};
+  localparam int ROW = 0;
+  localparam int BURST_W = $clog2(K_MAX + 1);
+  localparam int SMALL_W = 16;
+  localparam nks_side_t SIDE_DEAD = '{live: 1'b0, sym: '0, e2: SQ_SAT, diff: SQ_SAT};
+
+  typedef logic signed [SMALL_W-1:0] small_t;
+
+  // start in reset
+  logic initial_q = 1'b1;
+
+  always_ff @(posedge clk) initial_q <= 1'b0;
+
+  always_comb begin
+    if (initial_q) assume (!rst_n);
+  end
+
+  // bursts of K_MAX parents on consecutive cycles, the token with the first
+  logic [BURST_W-1:0] burst_q;
+  logic slot_valid;
+  logic slot_first;
+  logic [RANK_W-1:0] slot_rank;
+
+  assign slot_first = burst_q == '0 && start;
+  assign slot_valid = burst_q != '0 || start;
+  assign slot_rank = slot_first ? '0 : RANK_W'(burst_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) burst_q <= '0;
+    else if (slot_valid) burst_q <= (slot_rank == RANK_W'(K_MAX - 1)) ? '0 : BURST_W'(slot_rank + 1'b1);
+  end
+
+  // expand model: the nearest grid points on each side of b, as in the slicer
+  small_t grid;
+  small_t max_sym;
+  small_t lo_sym;
+  small_t hi_sym;
+  logic lo_any;
+  logic hi_any;
+  small_t lo_offset;
+  small_t hi_offset;
+  nks_side_t side_lo;
+  nks_side_t side_hi;
+  logic lo_first;
+  nks_kids_t kids;
+  nks_tok_t tok;
+
+  assign grid = small_t'(row_grid == '0 ? 2'd1 : row_grid);
+  assign max_sym = wide ? small_t'(3) : small_t'(1);
+
+  always_comb begin
+    lo_any = 1'b0;
+    hi_any = 1'b0;
+    lo_sym = '0;
+    hi_sym = '0;
+    for (int s = -3; s <= 3; s += 2) begin
+      if (small_t'(s) >= -max_sym && small_t'(s) <= max_sym) begin
+        if (grid * small_t'(s) <= small_t'(parent_b)) begin
+          lo_any = 1'b1;
+          lo_sym = small_t'(s);
+        end else if (!hi_any) begin
+          hi_any = 1'b1;
+          hi_sym = small_t'(s);
+        end
+      end
+    end
+    lo_offset = small_t'(parent_b) - grid * lo_sym;
+    hi_offset = grid * hi_sym - small_t'(parent_b);
+  end
+
+  function automatic nks_side_t side(logic live, small_t sym, small_t offset, small_t grid_step);
+    nks_side_t result;
+    small_t next;
+    next = offset + 2 * grid_step;
+    result.live = live;
+    result.sym = sym_t'(sym);
+    result.e2 = sq_t'(offset * offset);
+    result.diff = sq_t'(next * next - offset * offset);
+    return live ? result : SIDE_DEAD;
+  endfunction
+
+  always_comb begin
+    side_lo = side(parent_live && lo_any, lo_sym, lo_offset, grid);
+    side_hi = side(parent_live && hi_any, hi_sym, hi_offset, grid);
+    lo_first = side_lo.live && (!side_hi.live || side_lo.e2 <= side_hi.e2);
+    kids = '0;
+    kids.key = metric_add(parent_metric, lo_first ? side_lo.e2 : side_hi.e2);
+    kids.key_lo = lo_first;
+    kids.lo = side_lo;
+    kids.hi = side_hi;
+    kids.step = sq_t'(8 * grid * grid);
+    kids.max_sym = sym_t'(max_sym);
+    kids.node.valid = slot_valid;
+    kids.node.first = slot_first;
+    kids.node.live = parent_live;
+    kids.node.rank = slot_rank;
+    kids.node.metric = parent_metric;
+    tok = '0;
+    tok.valid = slot_first;
+    tok.err = tok_err;
+    tok.k = tok_k;
+    tok.thr[ROW] = tok_thr;
+  end
+
+  nks_node_t node;
+  nks_tok_t node_tok;
+
+  nks_merge #(
+      .CFG(CFG),
+      .ROW(ROW)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .kids_i(kids),
+      .tok_i(tok),
+      .node_o(node),
+      .tok_o(node_tok)
+  );
+
+  // survivor bursts
+  logic previous_live_q;
+  metric_t previous_metric_q;
+  logic [K_W-1:0] burst_k_q;
+  logic [K_W-1:0] survivors_q;
+  logic [K_W-1:0] survivors;
+  logic [K_W-1:0] burst_k;
+
+  assign burst_k = node_tok.valid ? node_tok.k : burst_k_q;
+  assign survivors = (node.first ? '0 : survivors_q) + K_W'(node.valid && node.live);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      previous_live_q <= 1'b0;
+      previous_metric_q <= '0;
+      burst_k_q <= '0;
+      survivors_q <= '0;
+    end else if (node.valid) begin
+      previous_live_q <= node.live;
+      previous_metric_q <= node.metric;
+      burst_k_q <= burst_k;
+      survivors_q <= survivors;
+    end
+  end
+
+`ifdef NKS_MERGE_ORDER
+  // survivors in non-decreasing metric order, none after an empty slot
+  always_comb begin
+    if (rst_n && node.valid && !node.first && node.live) begin
+      assert (previous_live_q);
+      assert (node.metric >= previous_metric_q);
+    end
+  end
+
+  // at most K survivors
+  always_comb begin
+    if (rst_n && node.valid) begin
+      assert (survivors <= burst_k);
+      assert (survivors <= K_W'(K_MAX));
+    end
+  end
+`endif
+
+`ifdef NKS_MERGE_BANKS
+  // one bank fills while the other retires
+  always_comb begin
+    if (rst_n) assert (!(u_dut.bank_retire[0] && u_dut.bank_retire[1]));
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    always_comb begin
+      if (rst_n && u_dut.g_bank[b].u_bank.fill_valid) begin
+        assert (u_dut.g_bank[b].u_bank.state_q == 2'd0 || u_dut.g_bank[b].u_bank.state_q == 2'd1);
+      end
+    end
+  end
+`endif
+
+endmodule
