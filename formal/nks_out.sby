@@ -1,6 +1,6 @@
 # order: beats in vid order and once each, occupancy, credits, slot release and
-# presentation of a waiting beat; unbounded (k-induction, k = 2)
-# hold: a stalled beat is held with its data; unbounded (k-induction, k = 2)
+# presentation of a waiting beat; unbounded (k-induction, k = 8)
+# hold: a stalled beat is held with its data; unbounded (k-induction, k = 8)
 
 [tasks]
 order
@@ -8,7 +8,7 @@ hold
 
 [options]
 mode prove
-depth 2
+depth 8
 timeout 400
 
 [engines]
