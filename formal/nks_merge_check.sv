@@ -161,7 +161,36 @@ module nks_merge_check
     end
   end
 
+  // smallest first child of each parent burst, matched to its survivor burst
+  metric_t burst_min_q[2];
+  metric_t candidate;
+  logic fill_side_q;
+  logic out_side_q;
+
+  assign candidate = parent_live ? kids.key : METRIC_MAX;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_side_q <= 1'b0;
+      out_side_q  <= 1'b0;
+    end else begin
+      if (slot_valid && slot_rank == RANK_W'(K_MAX - 1)) fill_side_q <= !fill_side_q;
+      if (node.valid && node.first) out_side_q <= !out_side_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (slot_valid && (slot_first || candidate < burst_min_q[fill_side_q])) begin
+      burst_min_q[fill_side_q] <= candidate;
+    end
+  end
+
 `ifdef NKS_MERGE_ORDER
+  // the first survivor is the smallest child
+  always_comb begin
+    if (rst_n && node.valid && node.first && node.live) assert (node.metric == burst_min_q[out_side_q]);
+  end
+
   // survivors in non-decreasing metric order, none after an empty slot
   always_comb begin
     if (rst_n && node.valid && !node.first && node.live) begin

@@ -268,6 +268,8 @@ module nks_merge_props
 (
     input logic clk,
     input logic rst_n,
+    input nks_kids_t kids_i,
+    input logic slot_last,
     input nks_node_t node_o,
     input nks_tok_t tok_o,
     input logic [1:0] bank_fill,
@@ -289,6 +291,30 @@ module nks_merge_props
   assign burst_k = tok_o.valid ? tok_o.k : burst_k_q;
   assign survivors = (node_o.first ? '0 : survivors_q) + K_W'(node_o.valid && node_o.live);
 
+  // smallest first child of each parent burst, matched to its survivor burst
+  metric_t burst_min_q[2];
+  metric_t candidate;
+  logic fill_side_q;
+  logic out_side_q;
+
+  assign candidate = kids_i.node.live ? kids_i.key : METRIC_MAX;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_side_q <= 1'b0;
+      out_side_q  <= 1'b0;
+    end else begin
+      if (kids_i.node.valid && slot_last) fill_side_q <= !fill_side_q;
+      if (node_o.valid && node_o.first) out_side_q <= !out_side_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (kids_i.node.valid && (kids_i.node.first || candidate < burst_min_q[fill_side_q])) begin
+      burst_min_q[fill_side_q] <= candidate;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       previous_live_q <= 1'b0;
@@ -307,6 +333,10 @@ module nks_merge_props
   assert property (@(posedge clk) disable iff (!rst_n)
     node_o.valid && !node_o.first && node_o.live |-> previous_live_q
         && node_o.metric >= previous_metric_q);
+
+  merge_first_is_smallest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    node_o.valid && node_o.first && node_o.live |-> node_o.metric == burst_min_q[out_side_q]);
 
   merge_at_most_k :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -379,6 +409,8 @@ bind nks_ctx nks_ctx_props u_ctx_props (
 bind nks_merge nks_merge_props u_merge_props (
     .clk(clk),
     .rst_n(rst_n),
+    .kids_i(kids_i),
+    .slot_last(slot_last),
     .node_o(node_o),
     .tok_o(tok_o),
     .bank_fill({g_bank[1].u_bank.fill_valid, g_bank[0].u_bank.fill_valid}),
