@@ -2,7 +2,7 @@
 # slots: ownership, freeing of an idle closed slot, binding to open slots,
 # allocation order; unbounded (abc pdr)
 # flow: admission spacing, credit range and count, progress of a ready head
-# vector; unbounded (abc pdr)
+# vector; unbounded (k-induction, k = 12)
 
 [tasks]
 slots
@@ -10,10 +10,12 @@ flow
 
 [options]
 mode prove
+flow: depth 12
 timeout 400
 
 [engines]
-abc pdr
+slots: abc pdr
+flow: smtbmc bitwuzla
 
 [script]
 slots: read_slang -DSYNTHESIS -DNKS_ADMIT_SLOTS nks_pkg.sv nks_ctx_ring.sv nks_admit.sv nks_admit_check.sv --top nks_admit_check
