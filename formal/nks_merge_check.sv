@@ -42,11 +42,12 @@ module nks_merge_check
 
   assign slot_first = burst_q == '0 && start;
   assign slot_valid = burst_q != '0 || start;
-  assign slot_rank = slot_first ? '0 : RANK_W'(burst_q);
+  assign slot_rank  = slot_first ? '0 : RANK_W'(burst_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) burst_q <= '0;
-    else if (slot_valid) burst_q <= (slot_rank == RANK_W'(K_MAX - 1)) ? '0 : BURST_W'(slot_rank + 1'b1);
+    else if (slot_valid)
+      burst_q <= (slot_rank == RANK_W'(K_MAX - 1)) ? '0 : BURST_W'(slot_rank + 1'b1);
   end
 
   // expand model: the nearest grid points on each side of b, as in the slicer
@@ -122,7 +123,7 @@ module nks_merge_check
   end
 
   nks_node_t node;
-  nks_tok_t node_tok;
+  nks_tok_t  node_tok;
 
   nks_merge #(
       .CFG(CFG),
@@ -144,7 +145,7 @@ module nks_merge_check
   logic [K_W-1:0] survivors;
   logic [K_W-1:0] burst_k;
 
-  assign burst_k = node_tok.valid ? node_tok.k : burst_k_q;
+  assign burst_k   = node_tok.valid ? node_tok.k : burst_k_q;
   assign survivors = (node.first ? '0 : survivors_q) + K_W'(node.valid && node.live);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -188,7 +189,8 @@ module nks_merge_check
 `ifdef NKS_MERGE_ORDER
   // the first survivor is the smallest child
   always_comb begin
-    if (rst_n && node.valid && node.first && node.live) assert (node.metric == burst_min_q[out_side_q]);
+    if (rst_n && node.valid && node.first && node.live)
+      assert (node.metric == burst_min_q[out_side_q]);
   end
 
   // survivors in non-decreasing metric order, none after an empty slot

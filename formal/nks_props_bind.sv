@@ -104,7 +104,9 @@ module nks_out_props
   // handshake and progress
   out_stalled_beat_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    llr_tvalid && !llr_tready |=> llr_tvalid && $stable(word));
+    llr_tvalid && !llr_tready |=> llr_tvalid && $stable(
+      word
+  ));
 
   out_waiting_beat_presented :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -136,8 +138,8 @@ module nks_ring_props
   localparam logic [1:0] STATE_FREE = 2'd0;
   localparam logic [1:0] STATE_CLOSED = 2'd3;
 
-  logic [COUNT_W-1:0] in_flight_q[SLOTS];
-  logic [SLOT_W-1:0] allocated_q;
+  logic [COUNT_W-1:0] in_flight_q [SLOTS];
+  logic [ SLOT_W-1:0] allocated_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -181,7 +183,7 @@ module nks_admit_props
 (
     input logic clk,
     input logic rst_n,
-    input nks_adm_t adm_o,
+    input logic adm_valid,
     input logic credit_i,
     input logic [$clog2(OUT_DEPTH+1)-1:0] free_credits_o,
     input logic bind_o,
@@ -212,9 +214,9 @@ module nks_admit_props
       since_admit_q <= 3'd7;
       waited_q <= '0;
     end else begin
-      admitted_q <= admitted_q + COUNT_W'(adm_o.valid);
+      admitted_q <= admitted_q + COUNT_W'(adm_valid);
       returned_q <= returned_q + COUNT_W'(credit_i);
-      if (adm_o.valid) since_admit_q <= 3'd1;
+      if (adm_valid) since_admit_q <= 3'd1;
       else if (since_admit_q != 3'd7) since_admit_q <= since_admit_q + 1'b1;
       if (head_ready && !bind_o) waited_q <= waited_q + 1'b1;
       else waited_q <= '0;
@@ -222,15 +224,14 @@ module nks_admit_props
   end
 
   admit_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    adm_o.valid |-> since_admit_q >= 3'(PERIOD));
+  assert property (@(posedge clk) disable iff (!rst_n) adm_valid |-> since_admit_q >= 3'(PERIOD));
 
   admit_credits_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) free_credits_o <= CREDIT_W'(OUT_DEPTH));
 
   admit_credits_match_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n)
-    COUNT_W'(free_credits_o) == DEPTH - (admitted_q - returned_q) - COUNT_W'(adm_o.valid));
+    COUNT_W'(free_credits_o) == DEPTH - (admitted_q - returned_q) - COUNT_W'(adm_valid));
 
   admit_ready_head_admitted :
   assert property (@(posedge clk) disable iff (!rst_n) waited_q < 3'(PERIOD));
@@ -265,7 +266,9 @@ endmodule
 
 module nks_merge_props
   import nks_pkg::*;
-(
+#(
+    parameter int K_MAX = 16
+) (
     input logic clk,
     input logic rst_n,
     input nks_kids_t kids_i,
@@ -274,8 +277,7 @@ module nks_merge_props
     input nks_tok_t tok_o,
     input logic [1:0] bank_fill,
     input logic [1:0] bank_retire,
-    input logic [1:0][1:0] bank_state,
-    input logic [K_W-1:0] k_max
+    input logic [1:0][1:0] bank_state
 );
 
   localparam logic [1:0] BANK_IDLE = 2'd0;
@@ -288,7 +290,7 @@ module nks_merge_props
   logic [K_W-1:0] survivors;
   logic [K_W-1:0] burst_k;
 
-  assign burst_k = tok_o.valid ? tok_o.k : burst_k_q;
+  assign burst_k   = tok_o.valid ? tok_o.k : burst_k_q;
   assign survivors = (node_o.first ? '0 : survivors_q) + K_W'(node_o.valid && node_o.live);
 
   // smallest first child of each parent burst, matched to its survivor burst
@@ -340,7 +342,7 @@ module nks_merge_props
 
   merge_at_most_k :
   assert property (@(posedge clk) disable iff (!rst_n)
-    node_o.valid |-> survivors <= burst_k && survivors <= k_max);
+    node_o.valid |-> survivors <= burst_k && survivors <= K_W'(K_MAX));
 
   merge_one_bank_retires :
   assert property (@(posedge clk) disable iff (!rst_n) !(bank_retire[0] && bank_retire[1]));
@@ -379,14 +381,16 @@ bind nks_ctx_ring nks_ring_props u_ring_props (
     .release_i(release_i),
     .release_slot_i(release_slot_i),
     .open_o(open_o),
-    .state({state_q[7], state_q[6], state_q[5], state_q[4], state_q[3], state_q[2], state_q[1], state_q[0]}),
+    .state({
+      state_q[7], state_q[6], state_q[5], state_q[4], state_q[3], state_q[2], state_q[1], state_q[0]
+    }),
     .pending_q(pending_q)
 );
 
 bind nks_admit nks_admit_props u_admit_props (
     .clk(clk),
     .rst_n(rst_n),
-    .adm_o(adm_o),
+    .adm_valid(adm_o.valid),
     .credit_i(credit_i),
     .free_credits_o(free_credits_o),
     .bind_o(bind_o),
@@ -406,7 +410,9 @@ bind nks_ctx nks_ctx_props u_ctx_props (
     .adm_valid(adm_o.valid)
 );
 
-bind nks_merge nks_merge_props u_merge_props (
+bind nks_merge nks_merge_props #(
+    .K_MAX(int'(CFG.k_max))
+) u_merge_props (
     .clk(clk),
     .rst_n(rst_n),
     .kids_i(kids_i),
@@ -415,6 +421,5 @@ bind nks_merge nks_merge_props u_merge_props (
     .tok_o(tok_o),
     .bank_fill({g_bank[1].u_bank.fill_valid, g_bank[0].u_bank.fill_valid}),
     .bank_retire(bank_retire),
-    .bank_state({g_bank[1].u_bank.state_q, g_bank[0].u_bank.state_q}),
-    .k_max(K_W'(CFG.k_max))
+    .bank_state({g_bank[1].u_bank.state_q, g_bank[0].u_bank.state_q})
 );
