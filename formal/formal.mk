@@ -6,11 +6,12 @@ FORMAL_PYTHON ?= python3
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_SIM_BUILD := $(BUILD)/formal-sim
 FORMAL_SIM_TIMEOUT ?= 600
-FORMAL_SIM_BUILDS := small
+FORMAL_SIM_BUILDS := small large
 FORMAL_BIND := formal/nks_props_bind.sv
 
 # one job per proof, named unit-task
-FORMAL_JOBS := nks_out-order nks_out-hold nks_admit-slots nks_admit-flow nks_ctx nks_merge-order nks_merge-banks
+FORMAL_JOBS := nks_out-order nks_out-hold nks_admit-slots nks_admit-flow nks_admit-cover nks_ctx \
+  nks_merge-order nks_merge-banks nks_merge-cover
 
 .PHONY: formal formal-sim formal-faults $(addprefix formal-,$(FORMAL_JOBS))
 .PHONY: $(addprefix formal-sim-,$(FORMAL_SIM_BUILDS))

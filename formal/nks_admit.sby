@@ -3,23 +3,30 @@
 # allocation order; unbounded (abc pdr)
 # flow: admission spacing, credit range and count, progress of a ready head
 # vector; unbounded (k-induction, k = 12)
+# cover: a stale slot freed, an unmatched vector, a ready head admitted after the longest wait
 
 [tasks]
 slots
 flow
+cover
 
 [options]
-mode prove
+slots: mode prove
+flow: mode prove
 flow: depth 12
+cover: mode cover
+cover: depth 24
 timeout 400
 
 [engines]
 slots: abc pdr
 flow: smtbmc bitwuzla
+cover: smtbmc bitwuzla
 
 [script]
 slots: read_slang -DSYNTHESIS -DNKS_ADMIT_SLOTS nks_pkg.sv nks_ctx_ring.sv nks_admit.sv nks_admit_check.sv --top nks_admit_check
 flow: read_slang -DSYNTHESIS -DNKS_ADMIT_FLOW nks_pkg.sv nks_ctx_ring.sv nks_admit.sv nks_admit_check.sv --top nks_admit_check
+cover: read_slang -DSYNTHESIS -DNKS_ADMIT_COVER nks_pkg.sv nks_ctx_ring.sv nks_admit.sv nks_admit_check.sv --top nks_admit_check
 prep -top nks_admit_check
 
 [files]

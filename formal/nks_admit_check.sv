@@ -259,4 +259,28 @@ module nks_admit_check
   end
 `endif
 
+`ifdef NKS_ADMIT_COVER
+  // a slot closed as stale is freed
+  logic [SLOTS-1:0] stale_closed_q;
+  logic [SLOTS-1:0] slot_free;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stale_closed_q <= '0;
+    else stale_closed_q <= (stale_closed_q | (err_stale ? u_ring.closing : '0)) & ~hold;
+  end
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) slot_free[s] = u_ring.state_q[s] == 2'd0;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      cover (err_stale);
+      cover ((stale_closed_q & slot_free) != '0);
+      cover (err_unmatched);
+      cover (waited_q == 3'(PERIOD - 1) && bind_vector);
+    end
+  end
+`endif
+
 endmodule

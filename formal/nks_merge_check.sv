@@ -225,4 +225,15 @@ module nks_merge_check
   end
 `endif
 
+`ifdef NKS_MERGE_COVER
+  // two live survivors, and a saturated one
+  always_comb begin
+    if (rst_n) begin
+      cover (node.valid && !node.first && node.live);
+      cover (node.valid && node.live && node.metric == METRIC_MAX);
+      cover (node.valid && !node.first && node.live && previous_metric_q == node.metric);
+    end
+  end
+`endif
+
 endmodule
