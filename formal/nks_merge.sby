@@ -1,5 +1,6 @@
 # one merge unit at K max 2, parents from a slicer model with QPSK or 16-QAM rows
-# order: survivors sorted, none after an empty slot, at most K; bounded, BMC to depth 16
+# order: survivors sorted, none after an empty slot, the first is the smallest child,
+# at most K; bounded, BMC to depth 20
 # banks: one bank retires at a time, fills land in a free bank; unbounded (abc pdr)
 # cover: two live survivors, a saturated survivor, equal metrics
 
@@ -10,7 +11,7 @@ cover
 
 [options]
 order: mode bmc
-order: depth 16
+order: depth 20
 banks: mode prove
 cover: mode cover
 cover: depth 12
