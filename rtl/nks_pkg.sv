@@ -129,6 +129,43 @@ package nks_pkg;
   localparam int LAT_MERGE = 2;
   localparam int LAT_BABAI = 12;
 
+  // deferred cancellation terms by the row of the level
+  localparam int CANCEL_TERMS = 4;
+  localparam int SCHED_ROW_W = $clog2(MAX_LEVELS);
+
+  typedef struct packed {
+    logic used;
+    logic [SCHED_ROW_W-1:0] target;
+    logic [SCHED_ROW_W-1:0] source;
+  } nks_term_t;
+
+  typedef nks_term_t [CANCEL_TERMS-1:0] nks_terms_t;
+  typedef nks_term_t nks_schedule_t[MAX_LEVELS][CANCEL_TERMS];
+
+  localparam nks_term_t NO_TERM = '{used: 1'b0, target: '0, source: '0};
+
+  localparam nks_schedule_t CANCEL_LARGE = '{
+      '{NO_TERM, NO_TERM, NO_TERM, NO_TERM},
+      '{NO_TERM, NO_TERM, NO_TERM, NO_TERM},
+      '{'{1'b1, 3'd0, 3'd2}, NO_TERM, NO_TERM, NO_TERM},
+      '{'{1'b1, 3'd1, 3'd3}, '{1'b1, 3'd0, 3'd3}, '{1'b1, 3'd0, 3'd4}, '{1'b1, 3'd0, 3'd5}},
+      '{'{1'b1, 3'd2, 3'd4}, '{1'b1, 3'd1, 3'd4}, '{1'b1, 3'd1, 3'd5}, '{1'b1, 3'd0, 3'd6}},
+      '{'{1'b1, 3'd3, 3'd5}, '{1'b1, 3'd2, 3'd5}, '{1'b1, 3'd1, 3'd6}, '{1'b1, 3'd0, 3'd7}},
+      '{'{1'b1, 3'd4, 3'd6}, '{1'b1, 3'd3, 3'd6}, '{1'b1, 3'd2, 3'd6}, '{1'b1, 3'd1, 3'd7}},
+      '{'{1'b1, 3'd5, 3'd7}, '{1'b1, 3'd4, 3'd7}, '{1'b1, 3'd3, 3'd7}, '{1'b1, 3'd2, 3'd7}}
+  };
+
+  localparam nks_schedule_t CANCEL_SMALL = '{
+      '{NO_TERM, NO_TERM, NO_TERM, NO_TERM},
+      '{NO_TERM, NO_TERM, NO_TERM, NO_TERM},
+      '{'{1'b1, 3'd0, 3'd2}, NO_TERM, NO_TERM, NO_TERM},
+      '{'{1'b1, 3'd1, 3'd3}, '{1'b1, 3'd0, 3'd3}, NO_TERM, NO_TERM},
+      '{NO_TERM, NO_TERM, NO_TERM, NO_TERM},
+      '{NO_TERM, NO_TERM, NO_TERM, NO_TERM},
+      '{NO_TERM, NO_TERM, NO_TERM, NO_TERM},
+      '{NO_TERM, NO_TERM, NO_TERM, NO_TERM}
+  };
+
   typedef logic signed [SYM_W-1:0] sym_t;
   typedef logic signed [S_W-1:0] sval_t;
   typedef logic [METRIC_W-1:0] metric_t;
@@ -234,6 +271,15 @@ package nks_pkg;
     logic [SQ_W:0] sum;
     sum = {1'b0, {1'b0, parent}} + {1'b0, e2};
     return (sum > {2'b00, METRIC_MAX}) ? METRIC_MAX : sum[METRIC_W-1:0];
+  endfunction
+
+  // cancellation terms of one build at one row
+  function automatic nks_terms_t cancel_terms(int unsigned levels, int unsigned row);
+    cancel_terms = '0;
+    if (row >= MAX_LEVELS) return cancel_terms;
+    for (int t = 0; t < CANCEL_TERMS; t++) begin
+      cancel_terms[t] = (levels == NKS_CFG_SMALL.levels) ? CANCEL_SMALL[row][t] : CANCEL_LARGE[row][t];
+    end
   endfunction
 
   // threshold fraction i/2n in u1.8, rounded, exact at i = 2n
