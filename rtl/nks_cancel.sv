@@ -7,33 +7,44 @@ module nks_cancel
     parameter type tok_t = nks_tok_t,
     parameter type tab_t = nks_row_tab_t
 ) (
-    input  logic  clk,
-    input  logic  rst_n,
-    input  node_t node_i,
-    input  tok_t  tok_i,
-    input  tab_t  tab_i [SLOTS],
+    input logic clk,
+    input logic rst_n,
+    input node_t node_i,
+    input tok_t tok_i,
+    input tab_t tab_i[SLOTS],
+    input rval_t [CANCEL_TERMS-1:0] entry_i[SLOTS],
     output node_t node_o,
-    output tok_t  tok_o
+    output tok_t tok_o
 );
 
   localparam int MAG_W = SYM_W - 1;
   localparam int PROD_W = R_W + MAG_W + 1;
+  localparam nks_terms_t TERMS = cancel_terms(CFG.levels, ROW);
+
+  typedef logic signed [PROD_W-1:0] prod_t;
 
   typedef struct packed {
     logic active;
     logic [MOD_W-1:0] mod;
-    rval_t [MAX_LEVELS-1:0] col;
+    rval_t [CANCEL_TERMS-1:0] entry;
     sub_t [NUM_ODD-1:0] sub;
   } terms_t;
 
-  // r * mag for odd mag with at most three shifted terms
-  function automatic logic signed [PROD_W-1:0] odd_product(rval_t r, logic [MAG_W-1:0] mag);
-    logic signed [PROD_W-1:0] r1;
-    logic signed [PROD_W-1:0] low;
-    logic signed [PROD_W-1:0] mid;
-    logic signed [PROD_W-1:0] high;
-    r1 = PROD_W'(r);
+  function automatic logic [MAG_W-1:0] magnitude(sym_t sym);
+    return sym[SYM_W-1] ? MAG_W'(-sym) : MAG_W'(sym);
+  endfunction
+
+  // r * sym for odd sym with at most three shifted terms, zero for sym 0
+  function automatic prod_t product(rval_t r, sym_t sym);
+    logic [MAG_W-1:0] mag;
+    prod_t r1;
+    prod_t low;
+    prod_t mid;
+    prod_t high;
+    mag = magnitude(sym);
+    r1  = sym[SYM_W-1] ? -PROD_W'(r) : PROD_W'(r);
     case (mag)
+      4'd0: low = '0;
       4'd7, 4'd15: low = -r1;
       default: low = r1;
     endcase
@@ -58,7 +69,7 @@ module nks_cancel
   always_comb begin
     terms_in.active = tab_i[tok_i.slot].active;
     terms_in.mod = tab_i[tok_i.slot].mod;
-    terms_in.col = tab_i[tok_i.slot].col;
+    terms_in.entry = entry_i[tok_i.slot];
     terms_in.sub = tab_i[tok_i.slot].sub;
   end
 
@@ -70,30 +81,50 @@ module nks_cancel
 
   // decided symbol
   sym_t sym;
-  logic apply;
   logic negative;
   logic [MAG_W-1:0] mag;
 
   assign sym = node_i.sym[ROW];
-  assign apply = node_i.live && sym != '0;
   assign negative = sym[SYM_W-1];
-  assign mag = negative ? MAG_W'(-sym) : MAG_W'(sym);
+  assign mag = magnitude(sym);
 
-  // next row from the sub-diagonal multiples, the rest by shifted adds
-  sval_t term[ROW];
+  // next row from the sub-diagonal multiples
+  sval_t next_term;
+
+  always_comb begin
+    if (sym == '0) next_term = '0;
+    else if (negative) next_term = -S_W'(terms.sub[mag[MAG_W-1:1]]);
+    else next_term = S_W'(terms.sub[mag[MAG_W-1:1]]);
+  end
+
+  // scheduled product terms
+  sval_t product_term[CANCEL_TERMS];
+
+  always_comb begin
+    for (int t = 0; t < CANCEL_TERMS; t++) begin
+      product_term[t] = '0;
+      if (TERMS[t].used)
+        product_term[t] = S_W'(product(terms.entry[t], node_i.sym[TERMS[t].source]));
+    end
+  end
+
+  // per-row corrections
+  sval_t correction[ROW];
   node_t node_d;
 
   always_comb begin
-    for (int i = 0; i < ROW - 1; i++) term[i] = S_W'(odd_product(terms.col[i], mag));
-    term[ROW-1] = S_W'(terms.sub[mag[MAG_W-1:1]]);
+    for (int i = 0; i < ROW; i++) begin
+      correction[i] = (i == ROW - 1) ? next_term : '0;
+      for (int t = 0; t < CANCEL_TERMS; t++) begin
+        if (TERMS[t].used && int'(TERMS[t].target) == i) correction[i] += product_term[t];
+      end
+    end
   end
 
   always_comb begin
     node_d = node_i;
-    if (apply) begin
-      for (int i = 0; i < ROW; i++) begin
-        node_d.s[i] = negative ? node_i.s[i] + term[i] : node_i.s[i] - term[i];
-      end
+    if (node_i.live) begin
+      for (int i = 0; i < ROW; i++) node_d.s[i] = node_i.s[i] - correction[i];
     end
   end
 
@@ -130,9 +161,11 @@ module nks_cancel
   always_comb begin
     unused = 1'b0;
     for (int s = 0; s < SLOTS; s++) begin
-      unused ^= ^{tab_i[s].mult, tab_i[s].step, tab_i[s].coef};
+      unused ^= ^{tab_i[s].mult, tab_i[s].step, tab_i[s].col, tab_i[s].coef};
     end
-    for (int i = ROW - 1; i < MAX_LEVELS; i++) unused ^= ^terms.col[i];
+    for (int t = 0; t < CANCEL_TERMS; t++) begin
+      if (!TERMS[t].used) unused ^= ^terms.entry[t];
+    end
   end
 
 `ifndef SYNTHESIS

@@ -26,6 +26,44 @@ module nks_lane #(
   assign level_node[0] = root_i;
   assign level_tok[0]  = root_tok_i;
 
+`ifndef SYNTHESIS
+  // every term once, after its symbol is decided and before its row is formed
+  function automatic bit schedule_valid();
+    nks_pkg::nks_terms_t terms;
+    logic [nks_pkg::MAX_LEVELS*nks_pkg::MAX_LEVELS-1:0] seen;
+    logic [2*nks_pkg::SCHED_ROW_W-1:0] pair;
+    seen = '0;
+    for (int row = 0; row < nks_pkg::MAX_LEVELS; row++) begin
+      terms = nks_pkg::cancel_terms(CFG.levels, row);
+      for (int t = 0; t < nks_pkg::CANCEL_TERMS; t++) begin
+        if (terms[t].used) begin
+          pair = {terms[t].target, terms[t].source};
+          if (row < int'(terms[t].target) + 2 || row > int'(terms[t].source)) return 1'b0;
+          if (int'(terms[t].source) >= LEVELS || seen[pair]) return 1'b0;
+          seen[pair] = 1'b1;
+        end
+      end
+    end
+    for (int target = 0; target < LEVELS; target++) begin
+      for (int source = target + 2; source < LEVELS; source++) begin
+        if (!seen[target*nks_pkg::MAX_LEVELS+source]) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  if (!schedule_valid()) begin : g_schedule_check
+    $error("nks_lane: cancellation schedule misses, repeats or misplaces a term");
+  end
+
+  // vector entries by vid, for the exactness check at every level
+  logic signed [nks_pkg::MAX_LEVELS-1:0][nks_pkg::S_W-1:0] root_value[nks_pkg::OUT_DEPTH];
+
+  always_ff @(posedge clk) begin
+    if (root_tok_i.valid) root_value[root_tok_i.vid] <= root_i.s;
+  end
+`endif
+
   for (genvar level = 1; level <= LEVELS; level++) begin : g_level
     localparam int ROW = LEVELS - level;
 
@@ -88,6 +126,21 @@ module nks_lane #(
     );
 
     if (level < LEVELS) begin : g_cancel
+      localparam nks_pkg::nks_terms_t TERMS = nks_pkg::cancel_terms(CFG.levels, ROW);
+
+      nks_pkg::rval_t [nks_pkg::CANCEL_TERMS-1:0] entry[nks_pkg::SLOTS];
+
+      // R entries of the scheduled terms, zero where unused
+      for (genvar slot = 0; slot < nks_pkg::SLOTS; slot++) begin : g_slot
+        for (genvar t = 0; t < nks_pkg::CANCEL_TERMS; t++) begin : g_term
+          if (TERMS[t].used) begin : g_used
+            assign entry[slot][t] = tab_i[slot][TERMS[t].source].col[TERMS[t].target];
+          end else begin : g_unused
+            assign entry[slot][t] = '0;
+          end
+        end
+      end
+
       nks_cancel #(
           .CFG(CFG),
           .ROW(ROW),
@@ -100,6 +153,7 @@ module nks_lane #(
           .node_i(survivor),
           .tok_i(survivor_tok),
           .tab_i(row_tab),
+          .entry_i(entry),
           .node_o(level_node[level]),
           .tok_o(level_tok[level])
       );
@@ -113,6 +167,27 @@ module nks_lane #(
 
     always_ff @(posedge clk) begin
       if (parent_tok.valid) parent_tok_held <= parent_tok;
+    end
+
+    // the row of this level is fully cancelled on entry
+    if (level > 1) begin : g_exact
+      logic [nks_pkg::VID_W-1:0] vid;
+      logic [nks_pkg::SLOT_W-1:0] slot;
+      longint expected;
+
+      assign vid  = parent_tok.valid ? parent_tok.vid : parent_tok_held.vid;
+      assign slot = parent_tok.valid ? parent_tok.slot : parent_tok_held.slot;
+
+      always_comb begin
+        expected = longint'(root_value[vid][ROW]);
+        for (int k = ROW + 1; k < LEVELS; k++) begin
+          expected -= longint'(tab_i[slot][k].col[ROW]) * longint'(parent.sym[k]);
+        end
+      end
+
+      parent_row_exact :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        parent.valid && parent.live |-> longint'(parent.s[ROW]) == expected);
     end
 
     // tokens travel with slot 0
