@@ -18,10 +18,9 @@ module nks_cancel
 );
 
   localparam int MAG_W = SYM_W - 1;
-  localparam int PROD_W = R_W + MAG_W + 1;
+  localparam int PARTS = 3;
+  localparam int CARRY_W = $clog2(PARTS * CANCEL_TERMS + 2);
   localparam nks_terms_t TERMS = cancel_terms(CFG.levels, ROW);
-
-  typedef logic signed [PROD_W-1:0] prod_t;
 
   typedef struct packed {
     logic active;
@@ -30,35 +29,55 @@ module nks_cancel
     sub_t [NUM_ODD-1:0] sub;
   } terms_t;
 
+  typedef struct packed {
+    sval_t [PARTS-1:0] value;
+    logic [PARTS-1:0]  carry;
+  } parts_t;
+
   function automatic logic [MAG_W-1:0] magnitude(sym_t sym);
     return sym[SYM_W-1] ? MAG_W'(-sym) : MAG_W'(sym);
   endfunction
 
-  // r * sym for odd sym with at most three shifted terms, zero for sym 0
-  function automatic prod_t product(rval_t r, sym_t sym);
+  // Shifted copies of r that add up to -r * sym. A subtracted copy is inverted and owes a carry
+  // of one, so the negations join the final adder tree instead of forming carry chains of their own.
+  function automatic parts_t negated_product(rval_t r, sym_t sym);
     logic [MAG_W-1:0] mag;
-    prod_t r1;
-    prod_t low;
-    prod_t mid;
-    prod_t high;
+    logic positive;
+    logic invert;
+    sval_t r1;
+    sval_t shifted;
+    parts_t parts;
     mag = magnitude(sym);
-    r1  = sym[SYM_W-1] ? -PROD_W'(r) : PROD_W'(r);
+    positive = !sym[SYM_W-1] && sym != '0;
+    r1 = S_W'(r);
+    parts = '0;
+
+    if (mag != '0) begin
+      invert = positive ^ (mag == 4'd7 || mag == 4'd15);
+      parts.value[0] = invert ? ~r1 : r1;
+      parts.carry[0] = invert;
+    end
+
     case (mag)
-      4'd0: low = '0;
-      4'd7, 4'd15: low = -r1;
-      default: low = r1;
+      4'd3, 4'd11: shifted = r1 <<< 1;
+      4'd5, 4'd13: shifted = r1 <<< 2;
+      default: shifted = '0;
     endcase
+    if (mag inside {4'd3, 4'd5, 4'd11, 4'd13}) begin
+      parts.value[1] = positive ? ~shifted : shifted;
+      parts.carry[1] = positive;
+    end
+
     case (mag)
-      4'd3, 4'd11: mid = r1 <<< 1;
-      4'd5, 4'd13: mid = r1 <<< 2;
-      default: mid = '0;
+      4'd7, 4'd9, 4'd11, 4'd13: shifted = r1 <<< 3;
+      4'd15: shifted = r1 <<< 4;
+      default: shifted = '0;
     endcase
-    case (mag)
-      4'd7, 4'd9, 4'd11, 4'd13: high = r1 <<< 3;
-      4'd15: high = r1 <<< 4;
-      default: high = '0;
-    endcase
-    return high + mid + low;
+    if (mag inside {4'd7, 4'd9, 4'd11, 4'd13, 4'd15}) begin
+      parts.value[2] = positive ? ~shifted : shifted;
+      parts.carry[2] = positive;
+    end
+    return parts;
   endfunction
 
   // table slice of the burst
@@ -89,42 +108,53 @@ module nks_cancel
   assign mag = magnitude(sym);
 
   // next row from the sub-diagonal multiples
-  sval_t next_term;
+  sval_t next_value;
+  logic  next_carry;
 
   always_comb begin
-    if (sym == '0) next_term = '0;
-    else if (negative) next_term = -S_W'(terms.sub[mag[MAG_W-1:1]]);
-    else next_term = S_W'(terms.sub[mag[MAG_W-1:1]]);
+    next_value = '0;
+    next_carry = 1'b0;
+    if (sym != '0) begin
+      next_value = negative ? S_W'(terms.sub[mag[MAG_W-1:1]]) : ~S_W'(terms.sub[mag[MAG_W-1:1]]);
+      next_carry = !negative;
+    end
   end
 
   // scheduled product terms
-  sval_t product_term[CANCEL_TERMS];
+  parts_t parts[CANCEL_TERMS];
 
   always_comb begin
     for (int t = 0; t < CANCEL_TERMS; t++) begin
-      product_term[t] = '0;
-      if (TERMS[t].used)
-        product_term[t] = S_W'(product(terms.entry[t], node_i.sym[TERMS[t].source]));
+      parts[t] = '0;
+      if (TERMS[t].used) parts[t] = negated_product(terms.entry[t], node_i.sym[TERMS[t].source]);
     end
   end
 
-  // per-row corrections
-  sval_t correction[ROW];
+  // one adder tree per row
   node_t node_d;
-
-  always_comb begin
-    for (int i = 0; i < ROW; i++) begin
-      correction[i] = (i == ROW - 1) ? next_term : '0;
-      for (int t = 0; t < CANCEL_TERMS; t++) begin
-        if (TERMS[t].used && int'(TERMS[t].target) == i) correction[i] += product_term[t];
-      end
-    end
-  end
+  sval_t sum;
+  logic [CARRY_W-1:0] carries;
 
   always_comb begin
     node_d = node_i;
-    if (node_i.live) begin
-      for (int i = 0; i < ROW; i++) node_d.s[i] = node_i.s[i] - correction[i];
+    sum = '0;
+    carries = '0;
+    for (int i = 0; i < ROW; i++) begin
+      sum = node_i.s[i];
+      carries = '0;
+      if (i == ROW - 1) begin
+        sum += next_value;
+        carries += CARRY_W'(next_carry);
+      end
+      for (int t = 0; t < CANCEL_TERMS; t++) begin
+        if (TERMS[t].used && int'(TERMS[t].target) == i) begin
+          for (int p = 0; p < PARTS; p++) begin
+            sum += parts[t].value[p];
+            carries += CARRY_W'(parts[t].carry[p]);
+          end
+        end
+      end
+      if (node_i.live) node_d.s[i] = sum + S_W'(carries);
     end
   end
 
