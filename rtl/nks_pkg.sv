@@ -147,8 +147,8 @@ package nks_pkg;
   localparam nks_schedule_t CANCEL_LARGE = '{
       '{NO_TERM, NO_TERM, NO_TERM, NO_TERM},
       '{NO_TERM, NO_TERM, NO_TERM, NO_TERM},
-      '{'{1'b1, 3'd0, 3'd2}, NO_TERM, NO_TERM, NO_TERM},
-      '{'{1'b1, 3'd1, 3'd3}, '{1'b1, 3'd0, 3'd3}, '{1'b1, 3'd0, 3'd4}, '{1'b1, 3'd0, 3'd5}},
+      '{'{1'b1, 3'd0, 3'd2}, '{1'b1, 3'd0, 3'd4}, NO_TERM, NO_TERM},
+      '{'{1'b1, 3'd1, 3'd3}, '{1'b1, 3'd0, 3'd3}, '{1'b1, 3'd0, 3'd5}, NO_TERM},
       '{'{1'b1, 3'd2, 3'd4}, '{1'b1, 3'd1, 3'd4}, '{1'b1, 3'd1, 3'd5}, '{1'b1, 3'd0, 3'd6}},
       '{'{1'b1, 3'd3, 3'd5}, '{1'b1, 3'd2, 3'd5}, '{1'b1, 3'd1, 3'd6}, '{1'b1, 3'd0, 3'd7}},
       '{'{1'b1, 3'd4, 3'd6}, '{1'b1, 3'd3, 3'd6}, '{1'b1, 3'd2, 3'd6}, '{1'b1, 3'd1, 3'd7}},
