@@ -36,7 +36,7 @@ Units
      - two frontier banks, sorted key array, parent state file, one survivor per cycle
    * - nks_cancel
      - 7 per lane
-     - next-row value and the product terms of the remaining rows for each survivor
+     - next-row value and up to four scheduled product terms for each survivor
    * - nks_llr
      - 1
      - first-seen capture per lane and one shared finalizer
@@ -82,6 +82,49 @@ adds as the beats arrive. The tables are flip-flops and stay stable from the
 cycle a slot opens until it is freed. Every expand, cancel and Babai stage
 latches the slice of its vector's slot when the vector's first slot arrives,
 so reads of the ring never meet.
+
+Cancellation schedule
+---------------------
+
+The cancel unit of the level for row ``j`` forms the next row's value by one
+lookup in the sub-diagonal multiples and one subtraction. Every other product
+term ``R_ik s_k`` (``k >= i + 2``) is applied exactly once, at a level whose
+row lies between ``i + 2`` and ``k``, so its symbol is already decided and row
+``i`` is complete before the level for row ``i + 1`` needs it. A term applied
+below the level of its own symbol takes the symbol from the path
+(``node.sym[k]``). Only ``s[j]`` is exact at the input of the level for row
+``j``. No level applies more than four terms per survivor, and no row receives
+more than two terms in one level, which limits each row's adder tree to eight
+operands. The package holds the table below (``cancel_terms``), and the lane
+checks it at elaboration.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level row
+     - Terms (i, k), large build
+     - Terms (i, k), small build
+   * - 7
+     - (5, 7) (4, 7) (3, 7) (2, 7)
+     -
+   * - 6
+     - (4, 6) (3, 6) (2, 6) (1, 7)
+     -
+   * - 5
+     - (3, 5) (2, 5) (1, 6) (0, 7)
+     -
+   * - 4
+     - (2, 4) (1, 4) (1, 5) (0, 6)
+     -
+   * - 3
+     - (1, 3) (0, 3) (0, 5)
+     - (1, 3) (0, 3)
+   * - 2
+     - (0, 2) (0, 4)
+     - (0, 2)
+   * - 1
+     - none
+     - none
 
 Timing
 ------
