@@ -57,7 +57,7 @@ module nks_lane #(
   end
 
   // vector entries by vid, for the exactness check at every level
-  logic signed [nks_pkg::MAX_LEVELS-1:0][nks_pkg::S_W-1:0] root_value[nks_pkg::OUT_DEPTH];
+  nks_pkg::sval_t [nks_pkg::MAX_LEVELS-1:0] root_value[nks_pkg::OUT_DEPTH];
 
   always_ff @(posedge clk) begin
     if (root_tok_i.valid) root_value[root_tok_i.vid] <= root_i.s;
