@@ -25,6 +25,7 @@ module nks_expand
   localparam int PROD_W = 2 * E_W;
   localparam int RG2_W = 2 * RG_W;
   localparam int DIFF_W = SQR_W + 1;
+  localparam logic signed [E_W-1:0] SATURATING_OFFSET = E_W'(1 << (METRIC_W / 2));
 
   typedef struct packed {
     logic active;
@@ -54,6 +55,7 @@ module nks_expand
     sym_t sym_hi;
     logic [SQR_W-1:0] sq_a;
     logic [SQR_W-1:0] sq_b;
+    logic lo_first;
     logic [RG2_W-1:0] rg2;
     sq_t step;
     sym_t max_sym;
@@ -99,10 +101,12 @@ module nks_expand
   logic [POINTS-1:0] in_range_down;
   logic [POINTS-1:0] lo_head;
   logic [POINTS-1:0] hi_head;
-  logic [POINTS-1:0] sel_a;
-  logic [POINTS-1:0] sel_b;
   logic lo_any;
   logic hi_any;
+  logic signed [E_W-1:0] offset_lo;
+  logic signed [E_W-1:0] offset_hi;
+  logic signed [E_W-1:0] offset_lo_next;
+  logic signed [E_W-1:0] offset_hi_next;
   logic signed [E_W-1:0] offset_a;
   logic signed [E_W-1:0] offset_b;
   sym_t sym_lo;
@@ -137,26 +141,26 @@ module nks_expand
 
   // squarer operands are both heads, or one head and the next point on its side
   always_comb begin
-    sel_a = lo_any ? lo_head : hi_head;
-    if (lo_any && hi_any) sel_b = hi_head;
-    else if (lo_any) sel_b = lo_head >> 1;
-    else sel_b = hi_head << 1;
-  end
-
-  always_comb begin
-    offset_a = '0;
-    offset_b = '0;
-    sym_lo   = '0;
-    sym_hi   = '0;
+    offset_lo = '0;
+    offset_hi = '0;
+    offset_lo_next = '0;
+    offset_hi_next = '0;
+    sym_lo = '0;
+    sym_hi = '0;
     for (int t = 0; t < POINTS; t++) begin
-      offset_a |= sel_a[t] ? offset[t] : '0;
-      offset_b |= sel_b[t] ? offset[t] : '0;
+      offset_lo |= lo_head[t] ? offset[t] : '0;
+      offset_hi |= hi_head[t] ? offset[t] : '0;
+      if (t > 0) offset_lo_next |= lo_head[t] ? offset[t-1] : '0;
+      if (t + 1 < POINTS) offset_hi_next |= hi_head[t] ? offset[t+1] : '0;
       sym_lo |= lo_head[t] ? sym_t'(2 * t - (POINTS - 1)) : '0;
       sym_hi |= hi_head[t] ? sym_t'(2 * t - (POINTS - 1)) : '0;
     end
   end
 
-  assign max_sym = grid.active ? sym_t'((1 << grid.mod) - 1) : '0;
+  assign offset_a = lo_any ? offset_lo : offset_hi;
+  assign offset_b = hi_any ? (lo_any ? offset_hi : offset_hi_next) : offset_lo_next;
+
+  assign max_sym  = grid.active ? sym_t'((1 << grid.mod) - 1) : '0;
 
   always_comb begin
     head_d.pass = !grid.active;
@@ -179,7 +183,17 @@ module nks_expand
   // stage 2, squarers
   square_t square_d;
   square_t square_q;
-  node_t   node_q2;
+  node_t node_q2;
+  logic signed [E_W:0] head_sum;
+  logic lo_nearer;
+  logic hi_saturated;
+
+  // The lower head wins ties and wins when both squares saturate. With both
+  // heads present their offsets have opposite signs, so the magnitudes are
+  // compared by the sign of the sum, beside the squarers rather than after.
+  assign head_sum = (E_W + 1)'(head_q.offset_a) + (E_W + 1)'(head_q.offset_b);
+  assign lo_nearer = head_sum <= 0;
+  assign hi_saturated = head_q.offset_b <= -SATURATING_OFFSET;
 
   always_comb begin
     square_d.pass = head_q.pass;
@@ -189,6 +203,8 @@ module nks_expand
     square_d.sym_hi = head_q.sym_hi;
     square_d.sq_a = square(head_q.offset_a);
     square_d.sq_b = square(head_q.offset_b);
+    square_d.lo_first = head_q.pass ||
+        (head_q.lo_any && (!head_q.hi_any || lo_nearer || hi_saturated));
     square_d.rg2 = RG2_W'(head_q.rg) * RG2_W'(head_q.rg);
     square_d.step = head_q.step;
     square_d.max_sym = head_q.max_sym;
@@ -210,8 +226,7 @@ module nks_expand
   nks_side_t side_lo;
   nks_side_t side_hi;
   logic lo_first;
-  metric_t key_lo_sum;
-  metric_t key_hi_sum;
+  sq_t key_e2;
   kids_t kids_d;
   kids_t kids_q;
 
@@ -254,12 +269,11 @@ module nks_expand
     end
   end
 
-  assign lo_first   = side_lo.live && (!side_hi.live || side_lo.e2 <= side_hi.e2);
-  assign key_lo_sum = metric_add(node_q2.metric, side_lo.e2);
-  assign key_hi_sum = metric_add(node_q2.metric, side_hi.e2);
+  assign lo_first = node_q2.live && square_q.lo_first;
+  assign key_e2   = lo_first ? side_lo.e2 : side_hi.e2;
 
   always_comb begin
-    kids_d.key = lo_first ? key_lo_sum : key_hi_sum;
+    kids_d.key = metric_add(node_q2.metric, key_e2);
     kids_d.key_lo = lo_first;
     kids_d.lo = side_lo;
     kids_d.hi = side_hi;
