@@ -129,6 +129,27 @@ module nks_babai
     return result;
   endfunction
 
+  // value - r * s for the one-hot symbol s, from the odd multiples of r
+  function automatic partial_t subtract_multiple(sval_t value, sub_t [NUM_ODD-1:0] multiple,
+                                                 logic [POINTS-1:0] hot);
+    sub_t chosen;
+    sval_t wide;
+    logic negate;
+    partial_t result;
+    chosen = '0;
+    for (int p = 0; p < POINTS; p++) begin
+      int t;
+      t = p > CENTRE ? p - NUM_ODD : CENTRE - p;
+      if (hot[p]) chosen |= multiple[t];
+    end
+    negate = |hot[POINTS-1:NUM_ODD];
+    wide = {{(S_W - SUB_W) {chosen[SUB_W-1]}}, chosen};
+    result.sum = value;
+    result.carry = negate ? ~wide : wide;
+    result.fix = negate;
+    return result;
+  endfunction
+
   function automatic sval_t resolve(partial_t value);
     return value.sum + value.carry + sval_t'(value.fix);
   endfunction
@@ -302,6 +323,7 @@ module nks_babai
   sval_t row_next[LEVELS];
   err_t row_e[LEVELS];
   rval_t [MAX_LEVELS-1:0] row_col[LEVELS];
+  sub_t [NUM_ODD-1:0] row_skip[LEVELS];
   partial_t fold[LEVELS];
 
   for (genvar j = 0; j < LEVELS; j++) begin : g_row
@@ -315,8 +337,10 @@ module nks_babai
     end else if (j == LEVELS - 1) begin : g_fold_top
       assign fold[j] = '{sum: stage[DECIDE].cancelled[j-1], carry: '0, fix: 1'b0};
     end else begin : g_fold
-      assign fold[j] = subtract_product(
-          stage[DECIDE].cancelled[j-1], row_col[j+1][j-1], stage[DECIDE].hot
+      // The multiples are formed when the row above loads its table, so the
+      // fold in the decision loop is a select and no shifted adds.
+      assign fold[j] = subtract_multiple(
+          stage[DECIDE].cancelled[j-1], row_skip[j+1], stage[DECIDE].hot
       );
     end
 
@@ -341,7 +365,8 @@ module nks_babai
         .late_b_i(stage[LATE].cancelled[j]),
         .late_sym_i(stage[LATE].sym[j]),
         .e_o(row_e[j]),
-        .col_o(row_col[j])
+        .col_o(row_col[j]),
+        .skip_o(row_skip[j])
     );
   end
 

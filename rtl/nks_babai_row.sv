@@ -24,7 +24,8 @@ module nks_babai_row
     input  sval_t                        late_b_i,
     input  sym_t                         late_sym_i,
     output logic signed [       E_W-1:0] e_o,
-    output rval_t       [MAX_LEVELS-1:0] col_o
+    output rval_t       [MAX_LEVELS-1:0] col_o,
+    output sub_t        [   NUM_ODD-1:0] skip_o
 );
 
   localparam int POINTS = 2 * NUM_ODD;
@@ -41,6 +42,7 @@ module nks_babai_row
     logic [MIDS-1:0] below_top;
     mult_t [MIDS-1:0] mult;
     sub_t [NUM_ODD-1:0] sub;
+    sub_t [NUM_ODD-1:0] skip;
     rval_t [MAX_LEVELS-1:0] col;
   } row_t;
 
@@ -50,6 +52,22 @@ module nks_babai_row
     sum = a ^ b ^ c;
     majority = (S_W - 1)'((a & b) | (a & c) | (b & c));
     return {majority, fix, sum};
+  endfunction
+
+  // r * mag for odd mag with at most three shifted terms
+  function automatic sub_t odd_multiple(rval_t r, int mag);
+    sub_t base;
+    base = SUB_W'(r);
+    case (mag)
+      1: return base;
+      3: return (base <<< 1) + base;
+      5: return (base <<< 2) + base;
+      7: return (base <<< 3) - base;
+      9: return (base <<< 3) + base;
+      11: return (base <<< 3) + (base <<< 1) + base;
+      13: return (base <<< 3) + (base <<< 2) + base;
+      default: return (base <<< 4) - base;
+    endcase
   endfunction
 
   // table slice, latched the cycle before the decision
@@ -66,15 +84,20 @@ module nks_babai_row
       row_d.below_top[p] = p < (POINTS / 2) - 1 + int'(half);
     end
     for (int k = 0; k < MIDS; k++) row_d.mult[k] = tab_i.mult[k];
-    row_d.sub = tab_i.sub;
-    row_d.col = tab_i.col;
+    row_d.sub  = tab_i.sub;
+    row_d.col  = tab_i.col;
+    row_d.skip = '0;
+    if (ROW >= 2) begin
+      for (int t = 0; t < NUM_ODD; t++) row_d.skip[t] = odd_multiple(tab_i.col[ROW-2], 2 * t + 1);
+    end
   end
 
   always_ff @(posedge clk) begin
     if (load_i) row <= row_d;
   end
 
-  assign col_o = row.col;
+  assign col_o  = row.col;
+  assign skip_o = row.skip;
 
   // slicer against the midpoints rg * 2u
   logic signed [E_W-1:0] bg;
