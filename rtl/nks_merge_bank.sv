@@ -58,6 +58,12 @@ module nks_merge_bank #(
     logic lower;
   } count_t;
 
+  typedef struct packed {
+    walk_t walk;
+    sq_t   step;
+    sym_t  max_sym;
+  } head_t;
+
   typedef enum logic [1:0] {
     BANK_IDLE,
     BANK_FILL,
@@ -279,6 +285,8 @@ module nks_merge_bank #(
   index_t fill_index;
   index_t head_index;
   walk_t walk_head;
+  walk_t walk_fill;
+  walk_t walk_next;
   sq_t step_head;
   sym_t max_sym_head;
   node_t payload_head;
@@ -333,16 +341,45 @@ module nks_merge_bank #(
   assign fill_index = (FILL > 1) ? index_t'(fill_rank) : '0;
   assign head_index = (FILL > 1) ? index_t'(entry_q[0].rank) : '0;
 
+  // The head's own state is kept in a register beside the state file, so the
+  // retire loop reads no 16:1 mux. The next head is the second entry, read
+  // here one cycle early, or the head itself re-entering.
   if (FILL > 1) begin : g_read
-    assign walk_head = walk_q[head_index];
-    assign step_head = step_q[head_index];
-    assign max_sym_head = max_sym_q[head_index];
+    head_t  head_q;
+    head_t  head_d;
+    head_t  second;
+    index_t second_index;
+
     assign payload_head = payload_q[head_index];
+    assign second_index = index_t'(entry_q[1].rank);
+    assign second.walk = walk_q[second_index];
+    assign second.step = step_q[second_index];
+    assign second.max_sym = max_sym_q[second_index];
+
+    always_comb begin
+      head_d = head_q;
+      if (retiring) begin
+        head_d.walk = walk_next;
+        if (smaller[1]) head_d = second;
+      end else if (filling && !fill_before[0]) begin
+        head_d.walk = walk_fill;
+        head_d.step = fill_kids.step;
+        head_d.max_sym = fill_kids.max_sym;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      head_q <= head_d;
+    end
+
+    assign walk_head = head_q.walk;
+    assign step_head = head_q.step;
+    assign max_sym_head = head_q.max_sym;
   end else begin : g_read_single
+    assign payload_head = payload_q[0];
     assign walk_head = walk_q[0];
     assign step_head = step_q[0];
     assign max_sym_head = max_sym_q[0];
-    assign payload_head = payload_q[0];
   end
 
   // sequencing
@@ -431,23 +468,26 @@ module nks_merge_bank #(
   end
 
   // state file, written by parent rank
+  assign walk_fill = walk_start(
+      fill_kids.node.live,
+      fill_kids.node.metric,
+      fill_kids.key,
+      fill_kids.key_lo,
+      fill_kids.lo,
+      fill_kids.hi,
+      fill_kids.step,
+      fill_kids.max_sym
+  );
+  assign walk_next = walk_step(walk_head, step_head, max_sym_head);
+
   always_ff @(posedge clk) begin
     if (filling) begin
-      walk_q[fill_index] <= walk_start(
-          fill_kids.node.live,
-          fill_kids.node.metric,
-          fill_kids.key,
-          fill_kids.key_lo,
-          fill_kids.lo,
-          fill_kids.hi,
-          fill_kids.step,
-          fill_kids.max_sym
-      );
+      walk_q[fill_index] <= walk_fill;
       step_q[fill_index] <= fill_kids.step;
       max_sym_q[fill_index] <= fill_kids.max_sym;
       payload_q[fill_index] <= fill_kids.node;
     end else if (retiring) begin
-      walk_q[head_index] <= walk_step(walk_head, step_head, max_sym_head);
+      walk_q[head_index] <= walk_next;
     end
   end
 
