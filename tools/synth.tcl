@@ -34,6 +34,10 @@ link_design $top
 read_sdc $sdc_file
 
 # build
+# Sign-off is report_checks with ideal clocks, which comes out later than the
+# layout estimate that synthesis sizes to, so synthesis aims at 90% of the
+# period to close the gap.
+set_layout_estimate -figures {aim 0.9}
 set_thread_count 2
 synthesize
 write_verilog $out_dir/$top.v
@@ -47,3 +51,5 @@ report_checks -path_delay max -group_path_count 10 > $out_dir/setup.rpt
 report_checks -path_delay min -group_path_count 10 > $out_dir/hold.rpt
 report_worst_slack -max > $out_dir/wns.rpt
 report_tns -max > $out_dir/tns.rpt
+report_checks -path_delay max -group_path_count 100000 -slack_max 0 -format end \
+  > $out_dir/failing.rpt
