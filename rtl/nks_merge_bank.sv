@@ -349,6 +349,8 @@ module nks_merge_bank #(
     head_t  head_d;
     head_t  second;
     index_t second_index;
+    key_t   head_key;
+    logic   second_wins;
 
     assign payload_head = payload_q[head_index];
     assign second_index = index_t'(entry_q[1].rank);
@@ -356,11 +358,19 @@ module nks_merge_bank #(
     assign second.step = step_q[second_index];
     assign second.max_sym = max_sym_q[second_index];
 
+    // own comparator, so the select does not wait for the key_in mux
+    assign head_key = '{
+            dead: !head_q.walk.next_live,
+            metric: head_q.walk.next_metric,
+            rank: entry_q[0].rank
+        };
+    assign second_wins = entry_q[1] < head_key;
+
     always_comb begin
       head_d = head_q;
       if (retiring) begin
         head_d.walk = walk_next;
-        if (smaller[1]) head_d = second;
+        if (second_wins) head_d = second;
       end else if (filling && !fill_before[0]) begin
         head_d.walk = walk_fill;
         head_d.step = fill_kids.step;
