@@ -27,35 +27,6 @@ module nks_lane #(
   assign level_tok[0]  = root_tok_i;
 
 `ifndef SYNTHESIS
-  // every term once, after its symbol is decided and before its row is formed
-  function automatic bit schedule_valid();
-    nks_pkg::nks_terms_t terms;
-    logic [nks_pkg::MAX_LEVELS*nks_pkg::MAX_LEVELS-1:0] seen;
-    logic [2*nks_pkg::SCHED_ROW_W-1:0] pair;
-    seen = '0;
-    for (int row = 0; row < nks_pkg::MAX_LEVELS; row++) begin
-      terms = nks_pkg::cancel_terms(CFG.levels, row);
-      for (int t = 0; t < nks_pkg::CANCEL_TERMS; t++) begin
-        if (terms[t].used) begin
-          pair = {terms[t].target, terms[t].source};
-          if (row < int'(terms[t].target) + 2 || row > int'(terms[t].source)) return 1'b0;
-          if (int'(terms[t].source) >= LEVELS || seen[pair]) return 1'b0;
-          seen[pair] = 1'b1;
-        end
-      end
-    end
-    for (int target = 0; target < LEVELS; target++) begin
-      for (int source = target + 2; source < LEVELS; source++) begin
-        if (!seen[target*nks_pkg::MAX_LEVELS+source]) return 1'b0;
-      end
-    end
-    return 1'b1;
-  endfunction
-
-  if (!schedule_valid()) begin : g_schedule_check
-    $error("nks_lane: cancellation schedule misses, repeats or misplaces a term");
-  end
-
   // vector entries by vid, for the exactness check at every level
   nks_pkg::sval_t [nks_pkg::MAX_LEVELS-1:0] root_value[nks_pkg::OUT_DEPTH];
 
@@ -207,6 +178,35 @@ module nks_lane #(
   end
 
 `ifndef SYNTHESIS
+
+  // every term once, after its symbol is decided and before its row is formed
+  function automatic bit schedule_valid();
+    nks_pkg::nks_terms_t terms;
+    logic [nks_pkg::MAX_LEVELS*nks_pkg::MAX_LEVELS-1:0] seen;
+    logic [2*nks_pkg::SCHED_ROW_W-1:0] pair;
+    seen = '0;
+    for (int row = 0; row < nks_pkg::MAX_LEVELS; row++) begin
+      terms = nks_pkg::cancel_terms(CFG.levels, row);
+      for (int t = 0; t < nks_pkg::CANCEL_TERMS; t++) begin
+        if (terms[t].used) begin
+          pair = {terms[t].target, terms[t].source};
+          if (row < int'(terms[t].target) + 2 || row > int'(terms[t].source)) return 1'b0;
+          if (int'(terms[t].source) >= LEVELS || seen[pair]) return 1'b0;
+          seen[pair] = 1'b1;
+        end
+      end
+    end
+    for (int target = 0; target < LEVELS; target++) begin
+      for (int source = target + 2; source < LEVELS; source++) begin
+        if (!seen[target*nks_pkg::MAX_LEVELS+source]) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  if (!schedule_valid()) begin : g_schedule_check
+    $error("nks_lane: cancellation schedule misses, repeats or misplaces a term");
+  end
 
   localparam logic [nks_pkg::VID_W-1:0] VID_STEP = nks_pkg::VID_W'(CFG.engines);
 
