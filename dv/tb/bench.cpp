@@ -519,6 +519,12 @@ void Bench::compare_beat(int index) {
                 nks::to_string(expected).c_str(), nks::to_string(seen).c_str());
   }
   check(same, "vector " + std::to_string(index) + " differs from the model");
+  if (dump) {
+    std::fprintf(dump, "beat %d %012llx %016llx %016llx %016llx %016llx\n", index,
+                 static_cast<unsigned long long>(seen.user), static_cast<unsigned long long>(seen.data.w[0]),
+                 static_cast<unsigned long long>(seen.data.w[1]), static_cast<unsigned long long>(seen.data.w[2]),
+                 static_cast<unsigned long long>(seen.data.w[3]));
+  }
 
   // order and format, from the specification alone
   uint8_t tag = static_cast<uint8_t>(seen.user >> nks::tuser::kTag);

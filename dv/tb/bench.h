@@ -1,6 +1,7 @@
 #pragma once
 
 #include <cstdint>
+#include <cstdio>
 #include <deque>
 #include <map>
 #include <memory>
@@ -107,6 +108,8 @@ class Bench {
   uint32_t e0_read_data = 0;
   bool e0_read_done = false;
   bool e0_stream_transfer = false;
+  // received beats are written here when set, one line each
+  std::FILE* dump = nullptr;
 
   void report_stats(const std::string& name) const;
   // false when the model was built without tracing

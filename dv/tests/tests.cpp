@@ -310,10 +310,18 @@ void case_file(Bench* bench, const Options& options) {
     return;
   }
   check_encoding(bench);
+  if (options.has("dump")) {
+    bench->dump = std::fopen(options.text("dump", "").c_str(), "w");
+    bench->check(bench->dump != nullptr, "cannot write " + options.text("dump", ""));
+  }
   bench->reset(4);
   run_traffic(bench, 0, options.number("cycle_limit", 400000));
   if (check_drained(bench)) check_idle_status(bench);
   check_latency(bench, false);
+  if (bench->dump) {
+    std::fclose(bench->dump);
+    bench->dump = nullptr;
+  }
   long vectors = bench->received_vectors();
   if (options.has("max_fallback")) {
     double limit = options.real("max_fallback", 0.0);
