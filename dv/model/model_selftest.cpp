@@ -200,6 +200,9 @@ void test_thresholds() {
   thresholds(context, kDefaultAlpha, floor_partial, threshold);
   check_equal(threshold[1], 30000u, "thr_1 floored at D_1");
   check_equal(threshold[2], 46000u, "thr_2 floored at D_2");
+  thresholds(context, kDefaultAlpha, floor_partial, threshold, false);
+  check_equal(threshold[1], 24375u, "thr_1 without the floor");
+  check_equal(threshold[2], 45000u, "thr_2 without the floor");
 
   uint32_t saturated[9] = {0, 100, kMetricMax, kMetricMax, kMetricMax};
   thresholds(context, kDefaultAlpha, saturated, threshold);

@@ -219,7 +219,7 @@ int threshold_coefficient(int alpha, int depth, int layers) {
 }
 
 void thresholds(const ContextFields& context, const uint32_t alpha_regs[2], const uint32_t partial[9],
-                uint32_t threshold[9]) {
+                uint32_t threshold[9], bool floor) {
   int depths = 2 * context.layers;
   uint32_t total = partial[depths];
   for (int depth = 0; depth <= 8; ++depth) threshold[depth] = kMetricMax;
@@ -228,13 +228,13 @@ void thresholds(const ContextFields& context, const uint32_t alpha_regs[2], cons
   for (int depth = 1; depth <= depths; ++depth) {
     int coefficient = threshold_coefficient(alpha_of(context, alpha_regs, depth), depth, context.layers);
     uint64_t scaled = static_cast<uint64_t>(coefficient) * total / 64;
-    uint64_t value = std::max<uint64_t>(partial[depth], scaled);
+    uint64_t value = floor ? std::max<uint64_t>(partial[depth], scaled) : scaled;
     threshold[depth] = static_cast<uint32_t>(std::min<uint64_t>(kMetricMax, value));
   }
 }
 
 OutBeat detect(const Build& build, const ContextFields& context, const int16_t z[8], uint8_t tag,
-               bool last, const uint32_t alpha_regs[2], Stats* stats) {
+               bool last, const uint32_t alpha_regs[2], Stats* stats, bool floor) {
   (void)build;
   const int depths = 2 * context.layers;
   Stats local = {};
@@ -263,7 +263,7 @@ OutBeat detect(const Build& build, const ContextFields& context, const int16_t z
   babai.metric = partial[depths];
 
   uint32_t threshold[9];
-  thresholds(context, alpha_regs, partial, threshold);
+  thresholds(context, alpha_regs, partial, threshold, floor);
 
   // breadth-first list
   std::vector<Path> list(1, Path{});

@@ -89,11 +89,13 @@ int threshold_fraction(int depth, int layers);
 int threshold_coefficient(int alpha, int depth, int layers);
 // thresholds per active depth (1-based index), METRIC_MAX when pruning is off
 void thresholds(const ContextFields& context, const uint32_t alpha_regs[2], const uint32_t partial[9],
-                uint32_t threshold[9]);
+                uint32_t threshold[9], bool floor = true);
 
 // bit-exact detection of one vector against a decoded, fault-free context
+// floor = false leaves out the threshold floor at D_i. The block always has the floor, so this is
+// only for measuring what the floor saves.
 OutBeat detect(const Build& build, const ContextFields& context, const int16_t z[8], uint8_t tag,
-               bool last, const uint32_t alpha_regs[2], Stats* stats = nullptr);
+               bool last, const uint32_t alpha_regs[2], Stats* stats = nullptr, bool floor = true);
 
 // Real-valued max-log K-best with the same K and candidate rules, without grid, saturation or
 // clip. Metrics are on the scale of the grid, ((b - R_jj s) / 8)^2, so an LLR is
