@@ -33,6 +33,27 @@ class MlSearch:
         return (np.sum(z * z, axis=1)[:, None] - 2.0 * cross
                 + np.sum(image * image, axis=1)[None, :])
 
+    def detect_batch(self, r, z, chunk=256):
+        """ML symbols (contexts, vectors, 2n) for stacked R (contexts, 2n, 2n) and z (contexts, vectors, 2n).
+
+        Integer R and z give exact distances in float64, so ties go to the lower candidate index.
+        """
+        r = np.asarray(r, dtype=np.float64)
+        z = np.asarray(z, dtype=np.float64)
+        contexts, vectors, _ = z.shape
+        step = max(1, chunk // max(1, vectors))
+        out = np.empty(z.shape, dtype=np.int64)
+        for first in range(0, contexts, step):
+            part = slice(first, first + step)
+            image = np.matmul(self.candidates[None], np.swapaxes(r[part], 1, 2))
+            norm = np.sum(image * image, axis=2)
+            distance = np.matmul(z[part], np.swapaxes(image, 1, 2))
+            distance *= -2.0
+            distance += norm[:, None, :]
+            best = np.argmin(distance, axis=2)
+            out[part] = self.candidates[best].astype(np.int64)
+        return out
+
     def detect(self, r, z):
         """ML symbols (vectors, 2n) and their squared distances."""
         distance = self.distances(r, z)
