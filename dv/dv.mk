@@ -54,7 +54,7 @@ need_tools = for program in $(1); do \
 .PHONY: test test-verilator test-simulator dv-build dv-cases
 .PHONY: $(addprefix test-verilator-,$(DV_BUILDS)) $(addprefix test-simulator-,$(DV_BUILDS))
 
-test: model-test test-verilator test-simulator
+test: model-test test-verilator perf-quick test-simulator
 
 test-verilator: $(addprefix test-verilator-,$(DV_BUILDS))
 
@@ -88,3 +88,6 @@ $(addprefix test-verilator-,$(DV_BUILDS)): test-verilator-%: $(DV_BUILD)/verilat
 
 $(addprefix test-simulator-,$(DV_BUILDS)): test-simulator-%: $(DV_BUILD)/simulator-%/Vnks_top $(DV_BUILD)/cases/stamp $(DV_TESTS)
 	dv/tests/run_tests.sh $< $* simulator $(DV_TESTS) $(DV_BUILD)/cases $(DV_BUILD)/logs/simulator-$* $(DV_TIMEOUT)
+
+# reduced performance runs, part of test
+-include dv/perf/perf.mk

@@ -1,0 +1,175 @@
+#include <bitset>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <fstream>
+#include <map>
+#include <sstream>
+#include <string>
+#include <vector>
+
+#include "nks_model.h"
+#include "stimulus.h"
+
+namespace {
+
+// ALPHA_LO and ALPHA_HI after reset, the first alpha set
+const uint32_t kResetAlphas[2] = {0x535A6066, 0x4040464D};
+
+struct Beat {
+  uint64_t user;
+  nks::Llr256 data;
+};
+
+bool read_dump(const std::string& path, std::map<int, Beat>* beats, std::string* error) {
+  std::ifstream input(path);
+  if (!input) {
+    *error = "cannot open " + path;
+    return false;
+  }
+  std::string line;
+  while (std::getline(input, line)) {
+    std::istringstream words(line);
+    std::string kind;
+    int index = 0;
+    Beat beat = {};
+    if (!(words >> kind >> index) || kind != "beat") continue;
+    words >> std::hex >> beat.user >> beat.data.w[0] >> beat.data.w[1] >> beat.data.w[2] >> beat.data.w[3];
+    if (!words) {
+      *error = path + ": bad line '" + line + "'";
+      return false;
+    }
+    (*beats)[index] = beat;
+  }
+  return true;
+}
+
+int bit_errors(const nks::ContextFields& fields, const nks_tb::VectorItem& vector, uint64_t user, long* bits) {
+  uint32_t mask = 0;
+  uint32_t sent = 0;
+  nks_tb::sent_bits(fields, vector.sent, &mask, &sent);
+  *bits += static_cast<long>(std::bitset<32>(mask).count());
+  return static_cast<int>(std::bitset<32>((static_cast<uint32_t>(user) ^ sent) & mask).count());
+}
+
+// LLR NMSE of the dumped beats against the double-precision K-best, on unclipped values
+int nmse(const nks::Build& build, const nks_tb::Scenario& scenario, const std::map<int, Beat>& beats,
+         double limit_db) {
+  double error = 0.0;
+  double power = 0.0;
+  long entries = 0;
+  long excluded = 0;
+  long mismatches = 0;
+  long hard_agree = 0;
+  long saturated = 0;
+  long fallbacks = 0;
+  for (const auto& [index, beat] : beats) {
+    const nks_tb::VectorItem& vector = scenario.vectors.at(index);
+    const nks::ContextFields& fields = scenario.contexts.at(vector.context).fields;
+
+    nks::OutBeat exact = nks::detect(build, fields, vector.z, vector.tag, vector.last, kResetAlphas);
+    bool same = static_cast<uint64_t>(exact.user) == beat.user;
+    for (int word = 0; word < 4; ++word) same = same && exact.data.w[word] == beat.data.w[word];
+    mismatches += !same;
+
+    double z[8];
+    for (int row = 0; row < 8; ++row) z[row] = vector.z[row];
+    nks::SoftResult soft = nks::detect_double(build, fields, z, fields.prune != 0, kResetAlphas);
+    hard_agree += static_cast<uint32_t>(beat.user) == soft.hard;
+    saturated += (beat.user & nks::tuser::kSaturated) != 0;
+    fallbacks += (beat.user & nks::tuser::kFallback) != 0;
+
+    for (int layer = 0; layer < fields.layers; ++layer) {
+      for (int bit = 0; bit < 2 * fields.mod[layer]; ++bit) {
+        int position = 8 * layer + bit;
+        int value = beat.data.byte(position);
+        double reference = soft.llr[position];
+        if ((soft.no_counter >> position) & 1 || std::abs(value) >= fields.clip ||
+            std::fabs(reference) >= fields.clip) {
+          ++excluded;
+          continue;
+        }
+        error += (value - reference) * (value - reference);
+        power += reference * reference;
+        ++entries;
+      }
+    }
+  }
+  double db = power > 0 ? 10.0 * std::log10(std::max(error, 1e-300) / power) : INFINITY;
+  std::printf("vectors=%zu llrs=%ld excluded=%ld nmse_db=%.2f limit_db=%.1f hard_agree=%ld saturated=%ld "
+              "fallback=%ld model_mismatch=%ld\n",
+              beats.size(), entries, excluded, db, limit_db, hard_agree, saturated, fallbacks, mismatches);
+  if (beats.size() != scenario.vectors.size()) {
+    std::printf("error: %zu beats for %zu vectors\n", beats.size(), scenario.vectors.size());
+    return 1;
+  }
+  if (mismatches > 0 || entries == 0) return 1;
+  return db <= limit_db ? 0 : 1;
+}
+
+// bit-exact model with pruning off, on (first alpha set from the reset registers) and on without the floor
+int prune(const nks::Build& build, const nks_tb::Scenario& scenario) {
+  struct Setting {
+    const char* name;
+    int prune;
+    bool floor;
+    long bit_errors = 0;
+    long bits = 0;
+    long fallbacks = 0;
+    long expansions = 0;
+    long children = 0;
+  };
+  Setting settings[] = {{"off", 0, true}, {"on", 1, true}, {"nofloor", 1, false}};
+  for (const nks_tb::VectorItem& vector : scenario.vectors) {
+    nks::ContextFields fields = scenario.contexts.at(vector.context).fields;
+    for (Setting& setting : settings) {
+      fields.prune = setting.prune;
+      nks::Stats stats = {};
+      nks::OutBeat beat =
+          nks::detect(build, fields, vector.z, vector.tag, vector.last, kResetAlphas, &stats, setting.floor);
+      setting.bit_errors += bit_errors(fields, vector, beat.user, &setting.bits);
+      setting.fallbacks += stats.fallback;
+      setting.expansions += stats.expansions;
+      setting.children += stats.children - stats.pruned;
+    }
+  }
+  for (const Setting& setting : settings) {
+    std::printf("setting=%s vectors=%zu bit_errors=%ld bits=%ld fallback=%ld expansions=%ld kept_children=%ld\n",
+                setting.name, scenario.vectors.size(), setting.bit_errors, setting.bits, setting.fallbacks,
+                setting.expansions, setting.children);
+  }
+  return 0;
+}
+
+int usage() {
+  std::fprintf(stderr,
+               "usage: perf_model nmse large|small CASE DUMP LIMIT_DB\n"
+               "       perf_model prune large|small CASE\n");
+  return 2;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  if (argc < 4) return usage();
+  std::string mode = argv[1];
+  std::string build_name = argv[2];
+  nks::Build build = build_name == "small" ? nks::Build::small() : nks::Build::large();
+  nks_tb::Scenario scenario;
+  std::string error;
+  if (!nks_tb::read_case_file(argv[3], build, &scenario, &error)) {
+    std::fprintf(stderr, "error: %s\n", error.c_str());
+    return 2;
+  }
+
+  if (mode == "nmse" && argc == 6) {
+    std::map<int, Beat> beats;
+    if (!read_dump(argv[4], &beats, &error)) {
+      std::fprintf(stderr, "error: %s\n", error.c_str());
+      return 2;
+    }
+    return nmse(build, scenario, beats, std::atof(argv[5]));
+  }
+  if (mode == "prune" && argc == 4) return prune(build, scenario);
+  return usage();
+}
