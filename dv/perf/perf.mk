@@ -9,15 +9,15 @@ PERF_LARGE := $(BUILD)/dv/verilator-large/Vnks_top
 PERF_SMALL := $(BUILD)/dv/verilator-small/Vnks_top
 PERF_TOOL := $(PERF_BUILD)/perf_model
 PERF_REPORT := $(PERF_PYTHON) dv/perf/perf_report.py
-PERF_GENERATOR := dv/gen/make_cases.py $(wildcard dv/gen/nks_gen/*.py)
+PERF_GENERATOR := dv/perf/perf.mk dv/gen/make_cases.py $(wildcard dv/gen/nks_gen/*.py)
 
 # NumPy's BLAS would otherwise take every core for the ML search
 export OPENBLAS_NUM_THREADS := 1
 
-# SNR per bit in whole dB, 2,000 contexts of 10 vectors each
+# SNR per bit in whole dB, 2,000 contexts of 10 vectors each for every figure
 PERF_BER_SNRS ?= 14 15 16 17 18
 PERF_BER_SHAPE := --build large --mods 2,2,2,2 --k 16 --contexts 2000 --vectors 10
-PERF_NMSE_VECTORS := --contexts 500 --vectors 10
+PERF_NMSE_VECTORS := --contexts 2000 --vectors 10
 PERF_QUICK_VECTORS := --contexts 30 --vectors 10
 
 PERF_BER_OFF := $(foreach snr,$(PERF_BER_SNRS),$(PERF_BUILD)/large-ber-off-$(snr))
@@ -33,9 +33,12 @@ perf-ber: $(addsuffix .dump,$(PERF_BER_OFF))
 	  $(foreach snr,$(PERF_BER_SNRS),--point $(snr) $(PERF_BUILD)/large-ber-off-$(snr).case $(PERF_BUILD)/large-ber-off-$(snr).dump)
 
 perf-nmse: $(PERF_TOOL) $(PERF_BUILD)/small-nmse.dump $(PERF_BUILD)/large-nmse.dump
-	{ $(PERF_TOOL) nmse small $(PERF_BUILD)/small-nmse.case $(PERF_BUILD)/small-nmse.dump -30 && \
-	  $(PERF_TOOL) nmse large $(PERF_BUILD)/large-nmse.case $(PERF_BUILD)/large-nmse.dump -30; } \
-	  | tee $(PERF_BUILD)/nmse.txt
+	status=0; \
+	{ $(PERF_TOOL) nmse small $(PERF_BUILD)/small-nmse.case $(PERF_BUILD)/small-nmse.dump -30 || status=1; \
+	  $(PERF_TOOL) nmse large $(PERF_BUILD)/large-nmse.case $(PERF_BUILD)/large-nmse.dump -30 || status=1; } \
+	  > $(PERF_BUILD)/nmse.txt; \
+	cat $(PERF_BUILD)/nmse.txt; \
+	exit $$status
 
 perf-prune: $(PERF_TOOL) $(addsuffix .dump,$(PERF_BER_OFF) $(PERF_BER_ON))
 	$(PERF_REPORT) prune --tool $(PERF_TOOL) --out $(PERF_BUILD)/prune.txt \
