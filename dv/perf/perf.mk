@@ -28,11 +28,11 @@ PERF_QUICK := $(addprefix $(PERF_BUILD)/,large-quick-off large-quick-on small-qu
 
 perf: perf-ber perf-nmse perf-prune
 
-perf-ber: $(addsuffix .dump,$(PERF_BER_OFF))
+perf-ber: $(foreach stem,$(PERF_BER_OFF),$(stem).case $(stem).dump)
 	$(PERF_REPORT) ber --out $(PERF_BUILD)/ber.txt \
 	  $(foreach snr,$(PERF_BER_SNRS),--point $(snr) $(PERF_BUILD)/large-ber-off-$(snr).case $(PERF_BUILD)/large-ber-off-$(snr).dump)
 
-perf-nmse: $(PERF_TOOL) $(PERF_BUILD)/small-nmse.dump $(PERF_BUILD)/large-nmse.dump
+perf-nmse: $(PERF_TOOL) $(foreach stem,small-nmse large-nmse,$(PERF_BUILD)/$(stem).case $(PERF_BUILD)/$(stem).dump)
 	status=0; \
 	{ $(PERF_TOOL) nmse small $(PERF_BUILD)/small-nmse.case $(PERF_BUILD)/small-nmse.dump -30 || status=1; \
 	  $(PERF_TOOL) nmse large $(PERF_BUILD)/large-nmse.case $(PERF_BUILD)/large-nmse.dump -30 || status=1; } \
@@ -40,13 +40,13 @@ perf-nmse: $(PERF_TOOL) $(PERF_BUILD)/small-nmse.dump $(PERF_BUILD)/large-nmse.d
 	cat $(PERF_BUILD)/nmse.txt; \
 	exit $$status
 
-perf-prune: $(PERF_TOOL) $(addsuffix .dump,$(PERF_BER_OFF) $(PERF_BER_ON))
+perf-prune: $(PERF_TOOL) $(foreach stem,$(PERF_BER_OFF) $(PERF_BER_ON),$(stem).case $(stem).dump)
 	$(PERF_REPORT) prune --tool $(PERF_TOOL) --out $(PERF_BUILD)/prune.txt \
 	  $(foreach snr,$(PERF_BER_SNRS),--point $(snr) $(PERF_BUILD)/large-ber-off-$(snr).case \
 	    $(PERF_BUILD)/large-ber-off-$(snr).dump $(PERF_BUILD)/large-ber-on-$(snr).dump)
 
 # a few hundred vectors each with loose bounds, run by the test target
-perf-quick: $(PERF_TOOL) $(addsuffix .dump,$(PERF_QUICK))
+perf-quick: $(PERF_TOOL) $(foreach stem,$(PERF_QUICK),$(stem).case $(stem).dump)
 	$(PERF_REPORT) ber --sanity 1.5 5 --point 14 $(PERF_BUILD)/large-quick-off.case $(PERF_BUILD)/large-quick-off.dump
 	$(PERF_REPORT) prune --sanity 3 10 --tool $(PERF_TOOL) \
 	  --point 14 $(PERF_BUILD)/large-quick-off.case $(PERF_BUILD)/large-quick-off.dump $(PERF_BUILD)/large-quick-on.dump
@@ -96,8 +96,6 @@ $(PERF_BUILD)/large-%.dump: $(PERF_BUILD)/large-%.case $(PERF_LARGE)
 
 $(PERF_BUILD)/small-%.dump: $(PERF_BUILD)/small-%.case $(PERF_SMALL)
 	$(call perf_rtl,$(PERF_SMALL),$<,$@)
-
-.PRECIOUS: $(PERF_BUILD)/%.case
 
 $(PERF_TOOL): dv/perf/perf_model.cpp dv/model/nks_model.cpp dv/model/nks_model.h dv/tb/stimulus.cpp dv/tb/stimulus.h
 	@mkdir -p $(@D)
