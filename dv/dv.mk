@@ -10,6 +10,7 @@ DV_OPT_FAST ?= -O2
 DV_OPT_SLOW ?= -O0
 DV_TIMEOUT ?= 900
 DV_EXTRA_FLAGS ?=
+DV_COVERAGE ?=
 VERILATOR ?= verilator
 
 include tools/tools.mk
@@ -64,7 +65,8 @@ dv-build: $(foreach build,$(DV_BUILDS),$(DV_BUILD)/verilator-$(build)/Vnks_top $
 
 .SECONDEXPANSION:
 
-$(DV_BUILD)/verilator-%/Vnks_top: $$(DV_FILELIST_$$*) $$(call DV_RTL,$$*) $(DV_SOURCES) $(DV_HEADERS)
+$(DV_BUILD)/verilator-%/Vnks_top: $$(DV_FILELIST_$$*) $$(call DV_RTL,$$*) $$(filter %.sv,$$(DV_EXTRA_$$*)) \
+  $(DV_SOURCES) $(DV_HEADERS)
 	@$(call need_tools,$(VERILATOR) g++)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(call dv_flags,$*) -Mdir $(@D) > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
@@ -84,7 +86,8 @@ $(DV_BUILD)/cases/stamp: $(DV_CASES) $(DV_GENERATOR)
 dv-cases: $(DV_BUILD)/cases/stamp
 
 $(addprefix test-verilator-,$(DV_BUILDS)): test-verilator-%: $(DV_BUILD)/verilator-%/Vnks_top $(DV_BUILD)/cases/stamp $(DV_TESTS)
-	dv/tests/run_tests.sh $< $* verilator $(DV_TESTS) $(DV_BUILD)/cases $(DV_BUILD)/logs/verilator-$* $(DV_TIMEOUT)
+	dv/tests/run_tests.sh $< $* verilator $(DV_TESTS) $(DV_BUILD)/cases $(DV_BUILD)/logs/verilator-$* $(DV_TIMEOUT) \
+	  $(if $(DV_COVERAGE),$(DV_COVERAGE)/$*)
 
 $(addprefix test-simulator-,$(DV_BUILDS)): test-simulator-%: $(DV_BUILD)/simulator-%/Vnks_top $(DV_BUILD)/cases/stamp $(DV_TESTS)
 	dv/tests/run_tests.sh $< $* simulator $(DV_TESTS) $(DV_BUILD)/cases $(DV_BUILD)/logs/simulator-$* $(DV_TIMEOUT)

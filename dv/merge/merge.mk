@@ -7,6 +7,8 @@ MERGE_BUILD ?= $(BUILD)/merge
 MERGE_VERILATE ?= $(SIM_VERILATE)
 MERGE_SEEDS ?= 1 2 3
 MERGE_VECTORS ?= 3000
+MERGE_COVERAGE ?=
+MERGE_EXTRA ?=
 
 MERGE_RTL := rtl/nks_pkg.sv rtl/nks_merge_bank.sv rtl/nks_merge.sv
 MERGE_TB := dv/merge/merge_harness.sv dv/merge/merge_tb.cpp
@@ -18,11 +20,11 @@ MERGE_FLAGS := --cc --exe --build -j 2 --assert --x-assign unique --x-initial un
 define merge_config
 MERGE_NAMES += $(1)
 
-$(MERGE_BUILD)/$(1)/merge_tb: $(MERGE_RTL) $(MERGE_TB) dv/merge/merge.mk
+$(MERGE_BUILD)/$(1)/merge_tb: $(MERGE_RTL) $(MERGE_TB) $(MERGE_EXTRA) dv/merge/merge.mk
 	@mkdir -p $(MERGE_BUILD)
 	$(MERGE_VERILATE) $(MERGE_FLAGS) $(5) -GFILL=$(3) -GROW=$(4) \
 		-CFLAGS "-O2 -DK_MAX=$(2) -DFILL=$(3) -DROW=$(4)" \
-		--Mdir $(MERGE_BUILD)/$(1) -o merge_tb $(MERGE_RTL) $(MERGE_TB) \
+		--Mdir $(MERGE_BUILD)/$(1) -o merge_tb $(MERGE_RTL) $(MERGE_TB) $(MERGE_EXTRA) \
 		> $(MERGE_BUILD)/$(1).build.log 2>&1 || (tail -n 40 $(MERGE_BUILD)/$(1).build.log; false)
 endef
 
@@ -33,12 +35,14 @@ $(eval $(call merge_config,small_root,8,1,3,+define+NKS_BUILD_SMALL))
 
 .PHONY: merge-test
 merge-test: $(foreach name,$(MERGE_NAMES),$(MERGE_BUILD)/$(name)/merge_tb)
+	$(if $(MERGE_COVERAGE),@mkdir -p $(MERGE_COVERAGE))
 	@passed=0; failed=0; \
 	for name in $(MERGE_NAMES); do \
 	  for seed in $(MERGE_SEEDS); do \
 	    log=$(MERGE_BUILD)/$$name.$$seed.log; \
 	    status=0; \
 	    $(MERGE_BUILD)/$$name/merge_tb +seed=$$seed +vectors=$(MERGE_VECTORS) \
+	      $(if $(MERGE_COVERAGE),+coverage=$(MERGE_COVERAGE)/$$name.$$seed.dat) \
 	      +verilator+rand+reset+2 > $$log 2>&1 || status=$$?; \
 	    line=$$(tail -n 1 $$log); \
 	    echo "$$name seed $$seed: $$line"; \

@@ -3,6 +3,9 @@
 #include "bench.h"
 #include "tests.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 int main(int argc, char** argv) {
   VerilatedContext context;
@@ -28,6 +31,9 @@ int main(int argc, char** argv) {
     std::printf("%s seed %ld: 0 passed, 1 failed\n", test.c_str(), seed);
     return 2;
   }
+#if VM_COVERAGE
+  if (options.has("coverage")) context.coveragep()->write(options.text("coverage", "coverage.dat"));
+#endif
   std::printf("%s seed %ld: %ld passed, %ld failed\n", test.c_str(), seed, bench.passed(), bench.failed());
   return bench.failed() == 0 ? 0 : 1;
 }

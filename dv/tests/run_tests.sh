@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# usage: run_tests.sh BINARY BUILD SIMULATOR LIST CASE_DIR LOG_DIR TIMEOUT
+# usage: run_tests.sh BINARY BUILD SIMULATOR LIST CASE_DIR LOG_DIR TIMEOUT [COVERAGE_DIR]
 set -u
 
 binary=$1
@@ -9,8 +9,10 @@ list=$4
 cases=$5
 logs=$6
 limit=$7
+coverage=${8:-}
 
 mkdir -p "$logs"
+[ -n "$coverage" ] && mkdir -p "$coverage"
 passed=0
 failed=0
 failures=()
@@ -26,6 +28,7 @@ while read -r line_build sims test seed options; do
   esac
   options=${options//@CASES@/$cases}
   log="$logs/$line_number-$test-$seed.log"
+  [ -n "$coverage" ] && options="$options +coverage=$coverage/$line_number-$test-$seed.dat"
 
   # shellcheck disable=SC2086
   timeout "$limit" "$binary" +test="$test" +seed="$seed" $options \
