@@ -22,6 +22,7 @@ MERGE_MAKEFILE := dv/merge/merge.mk
 
 # the merge testbench adds its own targets
 -include $(MERGE_MAKEFILE)
+-include dv/coverage/coverage.mk
 
 LINT_TARGETS := $(addprefix lint-,$(BUILDS))
 ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
