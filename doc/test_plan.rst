@@ -40,7 +40,7 @@ Features
      - threshold_cut, fallback_llr
    * - K-best selection, candidate order and ties
      - merge testbench (normal, ties, exhaust, sparse, pass-through, mixed),
-       traffic bit-exact against the model
+       traffic at K from 1 to K max bit-exact against the model
      - tie_between_parents, the K classes, k_above_qpsk_children
    * - Saturating metrics and saturated order
      - merge testbench saturate scenario, traffic with ``+style=full`` and
