@@ -1,4 +1,4 @@
-# performance figures, included by the Makefile (perf-*) and by dv/dv.mk (perf-quick)
+# performance figures
 
 BUILD ?= build
 PERF_BUILD := $(BUILD)/perf
@@ -14,7 +14,7 @@ PERF_GENERATOR := dv/perf/perf.mk dv/gen/make_cases.py $(wildcard dv/gen/nks_gen
 # NumPy's BLAS would otherwise take every core for the ML search
 export OPENBLAS_NUM_THREADS := 1
 
-# SNR per bit in whole dB, 2,000 contexts of 10 vectors each for every figure
+# full runs at SNR per bit in whole dB, 2,000 contexts of 10 vectors each
 PERF_BER_SNRS ?= 14 15 16 17 18
 PERF_BER_SHAPE := --build large --mods 2,2,2,2 --k 16 --contexts 2000 --vectors 10
 PERF_NMSE_VECTORS := --contexts 2000 --vectors 10
@@ -53,7 +53,7 @@ perf-quick: $(PERF_TOOL) $(foreach stem,$(PERF_QUICK),$(stem).case $(stem).dump)
 	$(PERF_TOOL) nmse small $(PERF_BUILD)/small-quick-nmse.case $(PERF_BUILD)/small-quick-nmse.dump -15
 	$(PERF_TOOL) nmse large $(PERF_BUILD)/large-quick-nmse.case $(PERF_BUILD)/large-quick-nmse.dump -15
 
-# cases, on fixed seeds; the on and off sets share channels and noise
+# cases on fixed seeds, where the on and off sets share channels and noise
 $(PERF_BUILD)/large-ber-off-%.case: $(PERF_GENERATOR)
 	@mkdir -p $(@D)
 	$(PERF_PYTHON) dv/gen/make_cases.py $(PERF_BER_SHAPE) --prune 0 --snr $* --seed 70$* --out $@
