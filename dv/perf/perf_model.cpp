@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <bitset>
 #include <cmath>
 #include <cstdio>
@@ -63,6 +64,9 @@ int nmse(const nks::Build& build, const nks_tb::Scenario& scenario, const std::m
   long hard_agree = 0;
   long saturated = 0;
   long fallbacks = 0;
+  std::vector<double> vector_errors;
+  double small_diagonal_error = 0.0;
+  long small_diagonal_vectors = 0;
   for (const auto& [index, beat] : beats) {
     const nks_tb::VectorItem& vector = scenario.vectors.at(index);
     const nks::ContextFields& fields = scenario.contexts.at(vector.context).fields;
@@ -79,6 +83,7 @@ int nmse(const nks::Build& build, const nks_tb::Scenario& scenario, const std::m
     saturated += (beat.user & nks::tuser::kSaturated) != 0;
     fallbacks += (beat.user & nks::tuser::kFallback) != 0;
 
+    double vector_error = 0.0;
     for (int layer = 0; layer < fields.layers; ++layer) {
       for (int bit = 0; bit < 2 * fields.mod[layer]; ++bit) {
         int position = 8 * layer + bit;
@@ -89,16 +94,34 @@ int nmse(const nks::Build& build, const nks_tb::Scenario& scenario, const std::m
           ++excluded;
           continue;
         }
-        error += (value - reference) * (value - reference);
+        vector_error += (value - reference) * (value - reference);
         power += reference * reference;
         ++entries;
       }
     }
+    error += vector_error;
+    vector_errors.push_back(vector_error);
+
+    // contexts with an active diagonal under 200, a grid diagonal of 25 or less
+    bool small_diagonal = false;
+    for (int row = 0; row < 2 * fields.layers; ++row) small_diagonal = small_diagonal || fields.r[row][row] < 200;
+    if (small_diagonal) {
+      small_diagonal_error += vector_error;
+      ++small_diagonal_vectors;
+    }
   }
+
+  std::sort(vector_errors.begin(), vector_errors.end(), std::greater<double>());
+  double worst = 0.0;
+  for (size_t rank = 0; rank < vector_errors.size() && rank < 50; ++rank) worst += vector_errors[rank];
   double db = power > 0 ? 10.0 * std::log10(std::max(error, 1e-300) / power) : INFINITY;
   std::printf("vectors=%zu llrs=%ld excluded=%ld nmse_db=%.2f limit_db=%.1f hard_agree=%ld saturated=%ld "
               "fallback=%ld model_mismatch=%ld\n",
               beats.size(), entries, excluded, db, limit_db, hard_agree, saturated, fallbacks, mismatches);
+  if (error > 0) {
+    std::printf("share of the error: worst 50 vectors %.2f, %ld vectors with a diagonal under 200 %.2f\n",
+                worst / error, small_diagonal_vectors, small_diagonal_error / error);
+  }
   if (beats.size() != scenario.vectors.size()) {
     std::printf("error: %zu beats for %zu vectors\n", beats.size(), scenario.vectors.size());
     return 1;
