@@ -160,7 +160,19 @@ void Bench::restart_streams() {
   quiet_cycles_ = 0;
 }
 
-void Bench::reset(int cycles, int e0_read_addr) {
+void Bench::reset(int cycles, int e0_read_addr) { start_reset(cycles, e0_read_addr, false, 0); }
+
+void Bench::reset_with_write(int cycles, uint32_t addr, uint32_t data) {
+  start_reset(cycles, static_cast<int>(addr), true, data);
+}
+
+bool Bench::irq() const { return sampled_irq_; }
+bool Bench::ctx_ready() const { return sampled_ctx_ready_; }
+bool Bench::vec_ready() const { return sampled_vec_ready_; }
+bool Bench::vec_valid() const { return sampled_vec_valid_; }
+bool Bench::llr_valid() const { return sampled_llr_valid_; }
+
+void Bench::start_reset(int cycles, int e0_addr, bool e0_write, uint32_t e0_data) {
   top_->rst_n = 0;
   top_->ctx_tvalid = 0;
   top_->vec_tvalid = 0;
@@ -178,17 +190,24 @@ void Bench::reset(int cycles, int e0_read_addr) {
   disable_cycle_ = -1;
   e0_read_done = false;
   e0_stream_transfer = false;
+  e1_context_transfer = false;
+  e1_vector_transfer = false;
+  apb_against_model_ = true;
   violations_seen_ = model.violations().size();
 
   for (int count = 0; count < cycles; ++count) {
-    if (count == cycles - 1 && e0_read_addr >= 0) {
-      apb_write_ = false;
-      apb_addr_ = static_cast<uint32_t>(e0_read_addr);
+    if (count == cycles - 1 && e0_addr >= 0) {
+      apb_write_ = e0_write;
+      apb_addr_ = static_cast<uint32_t>(e0_addr);
+      apb_data_ = e0_data;
+      apb_strb_ = 0xF;
       apb_state_ = ApbState::kSetup;
       top_->psel = 1;
       top_->penable = 0;
-      top_->pwrite = 0;
+      top_->pwrite = e0_write;
       top_->paddr = apb_addr_;
+      top_->pwdata = e0_data;
+      top_->pstrb = e0_write ? 0xF : 0;
       top_->pprot = static_cast<uint8_t>(rng() & 7);
     }
     top_->llr_tready = rng() & 1;
@@ -202,7 +221,7 @@ void Bench::reset(int cycles, int e0_read_addr) {
   release_cycle_ = cycle_;
   drive();
   step();
-  if (e0_read_addr >= 0) {
+  if (e0_addr >= 0) {
     e0_read_done = apb_done_;
     e0_read_data = apb_rdata_;
     apb_done_ = false;
@@ -260,6 +279,15 @@ void Bench::sample_and_clock() {
   bool llr_valid_seen = running && top_->llr_tvalid;
   bool llr_ready_seen = running && top_->llr_tready;
   bool apb_fire = running && top_->psel && top_->penable && top_->pready;
+  sampled_irq_ = top_->irq;
+  sampled_ctx_ready_ = top_->ctx_tready;
+  sampled_vec_ready_ = top_->vec_tready;
+  sampled_vec_valid_ = top_->vec_tvalid;
+  sampled_llr_valid_ = top_->llr_tvalid;
+  if (running && cycle_ == release_cycle_ + 1) {
+    e1_context_transfer = ctx_fire;
+    e1_vector_transfer = vec_fire;
+  }
   if (e0 && (ctx_fire || vec_fire)) {
     e0_stream_transfer = true;
     check(false, "stream transfer at the first edge after reset");
@@ -356,7 +384,7 @@ void Bench::sample_and_clock() {
         enable_ = model.enabled();
         disable_cycle_ = cycle_;
       }
-    } else {
+    } else if (apb_against_model_) {
       uint32_t expected = model.apb_read(apb_addr_, &model_error);
       check(prdata == expected && pslverr == model_error,
             "read of " + hex(apb_addr_) + " gave " + hex(prdata) + " pslverr " + std::to_string(pslverr) +
@@ -420,15 +448,18 @@ void Bench::drive() {
     }
   }
   if (!ctx_valid_ && traffic.contexts_enabled && next_context_ < static_cast<int>(scenario.contexts.size())) {
-    bool allowed = true;
-    if (traffic.serial_host && next_beat_ == 0) allowed = next_vector_ >= scenario.first_vector(next_context_);
+    bool allowed = traffic.context_limit < 0 || next_context_ < traffic.context_limit || next_beat_ > 0;
+    if (traffic.serial_host && next_beat_ == 0) {
+      allowed = allowed && next_vector_ >= scenario.first_vector(next_context_);
+    }
     if (allowed && chance(traffic.ctx_valid)) ctx_valid_ = true;
   }
   top_->ctx_tvalid = ctx_valid_;
   if (ctx_valid_) {
     const ContextItem& item = scenario.contexts[next_context_];
     top_->ctx_tdata = item.beats[next_beat_];
-    top_->ctx_tlast = next_beat_ == static_cast<int>(item.beats.size()) - 1;
+    top_->ctx_tlast = item.last.empty() ? next_beat_ == static_cast<int>(item.beats.size()) - 1
+                                        : static_cast<bool>(item.last[next_beat_]);
   } else {
     top_->ctx_tdata = rng();
     top_->ctx_tlast = rng() & 1;
@@ -439,9 +470,14 @@ void Bench::drive() {
     vec_valid_ = false;
     ++next_vector_;
   }
-  if (!vec_valid_ && next_vector_ < static_cast<int>(scenario.vectors.size()) &&
-      contexts_done_ > scenario.vectors[next_vector_].context && (!traffic.sparse || in_flight_.empty()) &&
-      chance(traffic.vec_valid)) {
+  bool vector_ready = false;
+  if (next_vector_ < static_cast<int>(scenario.vectors.size())) {
+    const VectorItem& vector = scenario.vectors[next_vector_];
+    vector_ready = contexts_done_ > vector.context;
+    if (vector.after_beats >= 0 && next_context_ == vector.context) vector_ready = next_beat_ >= vector.after_beats;
+    if (traffic.vector_limit >= 0 && next_vector_ >= traffic.vector_limit) vector_ready = false;
+  }
+  if (!vec_valid_ && vector_ready && (!traffic.sparse || in_flight_.empty()) && chance(traffic.vec_valid)) {
     vec_valid_ = true;
   }
   top_->vec_tvalid = vec_valid_;
@@ -556,7 +592,8 @@ void Bench::compare_beat(int index) {
   }
 }
 
-uint32_t Bench::apb_read(uint32_t addr, bool* slverr) {
+uint32_t Bench::apb_read(uint32_t addr, bool* slverr, bool against_model) {
+  apb_against_model_ = against_model;
   apb_queued_ = true;
   apb_write_ = false;
   apb_addr_ = addr & 0xFFC;
@@ -569,6 +606,7 @@ uint32_t Bench::apb_read(uint32_t addr, bool* slverr) {
     step();
   }
   apb_done_ = false;
+  apb_against_model_ = true;
   if (slverr) *slverr = apb_slverr_;
   return apb_rdata_;
 }

@@ -51,6 +51,9 @@ struct Traffic {
   bool contexts_enabled = true;
   bool serial_host = false;
   bool sparse = false;
+  // contexts that may be started and vectors that may be presented, -1 for all
+  int context_limit = -1;
+  int vector_limit = -1;
 };
 
 class Bench {
@@ -72,13 +75,16 @@ class Bench {
 
   // reset with an optional APB read completing at the first edge after release
   void reset(int cycles, int e0_read_addr = -1);
+  // reset with a write completing at the first edge after release
+  void reset_with_write(int cycles, uint32_t addr, uint32_t data);
   void step();
   void run(long cycles);
   bool drain(long limit);
   bool idle() const;
   void settle(int cycles);
 
-  uint32_t apb_read(uint32_t addr, bool* slverr = nullptr);
+  // a read taken while the model cannot know the value is compared by the caller
+  uint32_t apb_read(uint32_t addr, bool* slverr = nullptr, bool against_model = true);
   bool apb_write(uint32_t addr, uint32_t data, uint8_t strb = 0xF);
   void apb_post_write(uint32_t addr, uint32_t data, uint8_t strb = 0xF);
   bool apb_busy() const { return apb_state_ != ApbState::kIdle || apb_queued_; }
@@ -89,6 +95,18 @@ class Bench {
   int received_vectors() const { return received_; }
   int outstanding() const { return static_cast<int>(in_flight_.size()); }
   bool all_sent() const;
+  int contexts_sent() const { return contexts_done_; }
+  bool in_packet() const { return next_beat_ > 0 || ctx_valid_; }
+
+  // port levels sampled before the next edge
+  bool irq() const;
+  bool ctx_ready() const;
+  bool vec_ready() const;
+  bool vec_valid() const;
+  bool llr_valid() const;
+  // stream transfers at the second edge after the last release
+  bool e1_context_transfer = false;
+  bool e1_vector_transfer = false;
 
   void set_watchdog(long cycles) { watchdog_limit_ = cycles; }
   void set_cycle_limit(long cycles) { cycle_limit_ = cycles; }
@@ -120,6 +138,7 @@ class Bench {
   void sample_and_clock();
   void compare_beat(int vector_index);
   void restart_streams();
+  void start_reset(int cycles, int e0_addr, bool e0_write, uint32_t e0_data);
 
   std::unique_ptr<Vnks_top> top_;
   std::unique_ptr<VerilatedVcdC> trace_;
@@ -167,6 +186,11 @@ class Bench {
   bool hung_ = false;
   bool irq_quiet_ = true;
   size_t violations_seen_ = 0;
+  bool sampled_irq_ = false;
+  bool sampled_ctx_ready_ = false;
+  bool sampled_vec_ready_ = false;
+  bool sampled_vec_valid_ = false;
+  bool sampled_llr_valid_ = false;
 
   // apb
   ApbState apb_state_ = ApbState::kIdle;
@@ -178,6 +202,7 @@ class Bench {
   bool apb_done_ = false;
   uint32_t apb_rdata_ = 0;
   bool apb_slverr_ = false;
+  bool apb_against_model_ = true;
   bool enable_ = true;
   long disable_cycle_ = -1;
 };

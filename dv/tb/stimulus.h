@@ -12,6 +12,8 @@ namespace nks_tb {
 struct ContextItem {
   nks::ContextFields fields;
   std::vector<uint64_t> beats;
+  // TLAST per beat, empty for TLAST on the last beat only
+  std::vector<bool> last;
 };
 
 struct VectorItem {
@@ -21,6 +23,8 @@ struct VectorItem {
   int context;
   bool has_sent;
   int8_t sent[8];
+  // presented once this many beats of its own context are accepted, -1 for the whole packet
+  int after_beats = -1;
 };
 
 struct Scenario {
