@@ -13,6 +13,8 @@ limit=$7
 mkdir -p "$logs"
 passed=0
 failed=0
+known=0
+fixed=0
 failures=()
 line_number=0
 
@@ -33,7 +35,17 @@ while read -r line_build sims test seed options; do
   status=$?
 
   closing=$(grep -E ' [0-9]+ passed, [0-9]+ failed$' "$log" | tail -n 1)
-  if [ "$status" -eq 0 ] && [ -n "$closing" ]; then
+  # x marks a known failure, which is reported but does not fail the run
+  if [[ $sims == *x* ]]; then
+    if [ "$status" -eq 0 ] && [ -n "$closing" ]; then
+      fixed=$((fixed + 1))
+      echo "$build $simulator XPASS $closing (log $log)"
+    else
+      known=$((known + 1))
+      [ "$status" -eq 124 ] && closing="timed out after $limit s"
+      echo "$build $simulator XFAIL ${closing:-$test seed $seed: exit status $status} (log $log)"
+    fi
+  elif [ "$status" -eq 0 ] && [ -n "$closing" ]; then
     passed=$((passed + 1))
     echo "$build $simulator $closing"
   else
@@ -44,9 +56,9 @@ while read -r line_build sims test seed options; do
   fi
 done < "$list"
 
-echo "$build $simulator tests: $passed passed, $failed failed"
+echo "$build $simulator tests: $passed passed, $failed failed, $known known failures, $fixed unexpected passes"
 for log in "${failures[@]}"; do
   echo "--- $log"
   grep -E '^(FAIL|mismatch|  )' "$log" | head -n 20
 done
-[ "$failed" -eq 0 ] && [ "$passed" -gt 0 ]
+[ "$failed" -eq 0 ] && [ $((passed + known + fixed)) -gt 0 ]
