@@ -5,6 +5,8 @@
 #include <functional>
 #include <map>
 
+#include "tests_errors.h"
+
 namespace nks_tb {
 
 namespace {
@@ -379,6 +381,18 @@ bool run_test(const std::string& name, Bench* bench, const Options& options) {
       {"regs_reset", regs_reset}, {"regs_access", regs_access},     {"traffic", traffic},
       {"latency", latency},       {"throughput", throughput},       {"case", case_file},
       {"reset_traffic", reset_traffic}, {"enable_toggle", enable_toggle},
+      {"err_header", err_header},
+      {"err_framing", err_framing},
+      {"bind_lost_context", bind_lost_context},
+      {"bind_lost_tlast", bind_lost_tlast},
+      {"bind_mismatch", bind_mismatch},
+      {"bind_early", bind_early},
+      {"stale_ring", stale_ring},
+      {"stale_slow_context", stale_slow_context},
+      {"regs_err", regs_err},
+      {"regs_status", regs_status},
+      {"regs_set_wins", regs_set_wins},
+      {"reset_busy", reset_busy},
   };
   auto found = tests.find(name);
   if (found == tests.end()) return false;
