@@ -336,6 +336,20 @@ void err_framing(Bench* bench, const Options& options) {
     if (!phase("TLAST on beat " + std::to_string(last), kErrFraming, 3)) return;
   }
 
+  // header faults in the beats that did arrive still count
+  int faulty = plan.truncated(3, 1);
+  bench->scenario.contexts[faulty].beats[0] |= 3ull << 17;
+  if (!phase("TLAST on beat 0 with prune 3", kErrFraming | kErrHeader, 3)) return;
+
+  faulty = plan.truncated(3, 3);
+  bench->scenario.contexts[faulty].beats[2] |= 0x8000;
+  if (!phase("TLAST on beat 2 with a negative first diagonal", kErrFraming | kErrHeader, 3)) return;
+
+  faulty = plan.unterminated(3);
+  bench->scenario.contexts[faulty].beats[0] &= ~(0x1Full << 12);
+  plan.filler(2);
+  if (!phase("TLAST missing with K 0", kErrFraming | kErrHeader, 3)) return;
+
   plan.unterminated(3);
   plan.filler(3);
   if (!phase("TLAST missing, three beats discarded", kErrFraming, 3)) return;
