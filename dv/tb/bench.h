@@ -96,6 +96,7 @@ class Bench {
   int outstanding() const { return static_cast<int>(in_flight_.size()); }
   bool all_sent() const;
   int contexts_sent() const { return contexts_done_; }
+  int beats_of_current_context() const { return next_beat_; }
   bool in_packet() const { return next_beat_ > 0 || ctx_valid_; }
 
   // port levels sampled before the next edge

@@ -393,6 +393,7 @@ bool run_test(const std::string& name, Bench* bench, const Options& options) {
       {"regs_status", regs_status},
       {"regs_set_wins", regs_set_wins},
       {"reset_busy", reset_busy},
+      {"reset_discard", reset_discard},
   };
   auto found = tests.find(name);
   if (found == tests.end()) return false;

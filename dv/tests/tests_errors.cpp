@@ -508,6 +508,19 @@ void stale_ring(Bench* bench, const Options& options) {
 
   int count = static_cast<int>(options.number("contexts", 12));
   for (int index = 0; index < count; ++index) plan.context(index == 0 || index == 5 ? 0 : draw(bench, 1, 3));
+  if (!run_phase(bench, -1)) return;
+
+  // the ring is full and only the stale close can free the slot that the ninth header waits for
+  int full = plan.context(2);
+  plan.drop_last(full);
+  for (int index = 0; index < 8; ++index) plan.context(2);
+  bench->traffic.vector_limit = bench->sent_vectors();
+  bench->traffic.context_limit = -1;
+  bench->run(kQuiet);
+  bench->check(bench->contexts_sent() == full + 8 && !bench->ctx_ready(),
+               "ring full: " + std::to_string(bench->contexts_sent() - full) + " contexts accepted, ctx_tready " +
+                   std::to_string(bench->ctx_ready()));
+  bench->traffic.vector_limit = -1;
   run_phase(bench, -1);
   finish(bench, kErrStale, kStatusIdle, 0, "stale_ring");
 }
@@ -804,6 +817,38 @@ void regs_set_wins(Bench* bench, const Options& options) {
   bench->settle(4);
   expect_err(bench, 0, "regs_set_wins");
   bench->report_stats("regs_set_wins");
+}
+
+// a reset while the beats after a missing TLAST are being discarded
+
+void reset_discard(Bench* bench, const Options& options) {
+  start(bench, options, 0xF);
+  Plan plan(bench);
+  plan.context(2);
+  plan.unterminated(2);
+  int resent = plan.context(3);
+  plan.context(2);
+  bench->traffic.context_limit = resent + 1;
+  int stop_at = draw(bench, 1, bench->build.context_beats() - 1);
+  long limit = bench->cycle() + 5000;
+  while (!(bench->contexts_sent() == resent && bench->beats_of_current_context() >= stop_at) &&
+         bench->cycle() < limit && !bench->hung()) {
+    bench->step();
+  }
+  bench->check(bench->contexts_sent() == resent, "the discarded packet was never reached");
+
+  // the packet is offered again from its first beat and must now be taken as a context
+  bench->reset(draw(bench, 1, 4), static_cast<int>(reg::kErr));
+  bench->check(bench->e0_read_done && bench->e0_read_data == 0, "ERR read at E0 gave " + hex(bench->e0_read_data));
+  bench->apb_write(reg::kIrqMask, 0xF);
+  bench->traffic.context_limit = -1;
+  long before = bench->errors;
+  if (bench->drain(100000)) bench->settle(kQuiet);
+  bench->check(bench->errors == before, std::to_string(bench->errors - before) +
+                                             " error beats after the reset, none expected");
+  expect_err(bench, 0, "reset_discard");
+  expect_status(bench, kStatusIdle, "reset_discard");
+  bench->report_stats("reset_discard");
 }
 
 // reset with all three streams busy

@@ -16,5 +16,6 @@ void regs_err(Bench* bench, const Options& options);
 void regs_status(Bench* bench, const Options& options);
 void regs_set_wins(Bench* bench, const Options& options);
 void reset_busy(Bench* bench, const Options& options);
+void reset_discard(Bench* bench, const Options& options);
 
 }  // namespace nks_tb
