@@ -238,8 +238,9 @@ void err_header(Bench* bench, const Options& options) {
     Edit edit;
   };
   auto row = [bench](const nks::ContextFields& fields) { return draw(bench, 0, 2 * fields.layers - 1); };
+  // fewer layers than the build, never more than the context had, so no garbage row becomes active
   auto fewer = [bench, build](nks::ContextFields* fields) {
-    fields->layers = build.layers > 1 ? draw(bench, 1, build.layers - 1) : 1;
+    fields->layers = draw(bench, 1, std::max(1, std::min(fields->layers, build.layers - 1)));
   };
   std::vector<Case> cases = {
       {"zero active diagonal", false, [&](nks::ContextFields* f) { int j = row(*f); f->r[j][j] = 0; }},
@@ -303,9 +304,11 @@ void err_header(Bench* bench, const Options& options) {
     const Case& item = cases[index];
     int faulty = plan.context(3, item.edit);
     plan.context(2);
+    long before = bench->errors;
     if (!run_phase(bench, faulty + 2)) return;
-    if (item.fault) errors += 3;
-    expect_errors(bench, errors, item.name);
+    errors += item.fault ? 3 : 0;
+    bench->check(bench->errors - before == (item.fault ? 3 : 0),
+                 item.name + ": " + std::to_string(bench->errors - before) + " error beats");
     expect_err(bench, item.fault ? kErrHeader : 0, item.name);
     clear_err(bench);
     bench->check(!bench->irq(), item.name + ": irq still high after ERR was cleared");
@@ -413,13 +416,17 @@ void bind_lost_tlast(Bench* bench, const Options& options) {
   start(bench, options, 0x4);
   Plan plan(bench);
   int count = static_cast<int>(options.number("contexts", 14));
+  long errors = 0;
   for (int index = 0; index < count; ++index) {
-    int context = plan.context(draw(bench, 1, 4));
+    int vectors = draw(bench, 1, 4);
+    int context = index == 9 ? plan.context(vectors, [](nks::ContextFields* f) { f->prune = 3; })
+                             : plan.context(vectors);
+    if (index == 9) errors += vectors;
     if (index == 1 || index == 4 || index == 5 || index == 9 || index == count - 1) plan.drop_last(context);
   }
   run_phase(bench, -1);
   // the last context is never closed, so its slot stays allocated
-  finish(bench, kErrStale, kStatusIdle - 1, 0, "bind_lost_tlast");
+  finish(bench, kErrStale | kErrHeader, kStatusIdle - 1, errors, "bind_lost_tlast");
 }
 
 void bind_mismatch(Bench* bench, const Options& options) {
