@@ -61,21 +61,23 @@ last column says which test or run covers each row and whether it has run.
      - Vectors bind in allocation order with the tag as a check. Stale slots
        close on a younger match, and a vector with no match leaves as an
        error vector.
-     - Directed binding tests (lost context, lost TLAST, mismatch, vector
-       before any context) belong to the error work and have not run.
+     - Directed tests on both builds, bit-exact against the model: a lost
+       context packet, a lost vector TLAST, tag mismatches with and without
+       a younger match, and vectors before any context.
    * - DR6
      - An LLR clip of 0 leaves the range ``[1, 0]`` empty, and a clip of 200
        leaves the 8-bit field with the wrong sign.
      - medium
      - A clip outside 1 to 127 is a header fault and poisons the context.
-     - Directed header-fault tests with clip 0 and 128 have not run.
+     - Directed header-fault test on both builds with clip 0, 128 and 255.
    * - DR7
      - A two-layer context on the large build carries zero inactive
        diagonals, which the non-positive diagonal check poisoned.
      - high
      - Only active diagonals are checked. A negative one is a fault and a
        zero one is raised to one grid step.
-     - Top-level tests with fewer layers than the build.
+     - Top-level tests with fewer layers than the build, and the directed
+       header-fault test with zero active and negative inactive diagonals.
    * - DR8
      - With R_kk near full scale, ``8 R_kk^2`` saturated at 24 bits and the
        lower side's first difference came out small, so a far child ranked
@@ -132,15 +134,18 @@ last column says which test or run covers each row and whether it has run.
      - high
      - A slot frees when it is closed, its packet has ended and no vector
        bound to it is in flight, including a slot closed with none.
-     - Directed test with many contexts after one stale slot has not run.
+     - Directed test on both builds with stale slots that never had a vector
+       and whose vectors were all written, followed by twenty more contexts,
+       among them a full ring that waits on a stale close.
    * - S2
      - Stale recovery could bind a vector to a younger slot that is still
        loading, so the search used the previous context's tables.
      - high
      - After closing stale slots the binding rules are applied again, so the
        vector waits while the match is loading.
-     - Directed test with a lost TLAST followed by a slowly sent context has
-       not run.
+     - Directed test on both builds with a lost TLAST followed by a slowly
+       sent context whose vector waits at the head from its first, second or
+       second-to-last beat.
    * - S3
      - When every child saturates, the Babai path as the nearest point and
        as the search's first child differ, and the LLR of a bit changes
