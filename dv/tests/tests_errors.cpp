@@ -37,7 +37,7 @@ class Plan {
  public:
   explicit Plan(Bench* bench) : bench_(bench), tag_(draw(bench, 0, kContextTags - 1)) {
     spec_.layers_max = bench->build.layers;
-    spec_.k = {1, 2};
+    spec_.k = {1, 2, 3, 8, 16};
     spec_.prune = {0, 1, 2};
   }
 
@@ -823,6 +823,7 @@ void regs_set_wins(Bench* bench, const Options& options) {
   }
   bench->settle(4);
   expect_err(bench, 0, "regs_set_wins");
+  expect_status(bench, kStatusIdle, "regs_set_wins");
   bench->report_stats("regs_set_wins");
 }
 
