@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# usage: run_tests.sh BINARY BUILD SIMULATOR LIST CASE_DIR LOG_DIR TIMEOUT
+# usage: run_tests.sh BINARY BUILD SIMULATOR LIST CASE_DIR LOG_DIR TIMEOUT [COVERAGE_DIR]
 set -u
 
 binary=$1
@@ -9,10 +9,14 @@ list=$4
 cases=$5
 logs=$6
 limit=$7
+coverage=${8:-}
 
 mkdir -p "$logs"
+[ -n "$coverage" ] && mkdir -p "$coverage"
 passed=0
 failed=0
+known=0
+fixed=0
 failures=()
 line_number=0
 
@@ -26,6 +30,7 @@ while read -r line_build sims test seed options; do
   esac
   options=${options//@CASES@/$cases}
   log="$logs/$line_number-$test-$seed.log"
+  [ -n "$coverage" ] && options="$options +coverage=$coverage/$line_number-$test-$seed.dat"
 
   # shellcheck disable=SC2086
   timeout "$limit" "$binary" +test="$test" +seed="$seed" $options \
@@ -33,7 +38,17 @@ while read -r line_build sims test seed options; do
   status=$?
 
   closing=$(grep -E ' [0-9]+ passed, [0-9]+ failed$' "$log" | tail -n 1)
-  if [ "$status" -eq 0 ] && [ -n "$closing" ]; then
+  # x marks a known failure, which is reported but does not fail the run
+  if [[ $sims == *x* ]]; then
+    if [ "$status" -eq 0 ] && [ -n "$closing" ]; then
+      fixed=$((fixed + 1))
+      echo "$build $simulator XPASS $closing (log $log)"
+    else
+      known=$((known + 1))
+      [ "$status" -eq 124 ] && closing="timed out after $limit s"
+      echo "$build $simulator XFAIL ${closing:-$test seed $seed: exit status $status} (log $log)"
+    fi
+  elif [ "$status" -eq 0 ] && [ -n "$closing" ]; then
     passed=$((passed + 1))
     echo "$build $simulator $closing"
   else
@@ -44,9 +59,9 @@ while read -r line_build sims test seed options; do
   fi
 done < "$list"
 
-echo "$build $simulator tests: $passed passed, $failed failed"
+echo "$build $simulator tests: $passed passed, $failed failed, $known known failures, $fixed unexpected passes"
 for log in "${failures[@]}"; do
   echo "--- $log"
   grep -E '^(FAIL|mismatch|  )' "$log" | head -n 20
 done
-[ "$failed" -eq 0 ] && [ "$passed" -gt 0 ]
+[ "$failed" -eq 0 ] && [ $((passed + known + fixed)) -gt 0 ]
