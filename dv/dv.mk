@@ -33,8 +33,8 @@ DV_FILELIST_small ?= rtl/nks_small.f
 DV_DEFINES_small := -DNKS_BUILD_SMALL
 DV_RTL = $(filter-out +% -%,$(shell cat $(DV_FILELIST_$(1)) 2> /dev/null))
 
-DV_SOURCES := dv/tb/main.cpp dv/tb/bench.cpp dv/tb/stimulus.cpp dv/tests/tests.cpp dv/model/nks_model.cpp
-DV_HEADERS := dv/tb/bench.h dv/tb/stimulus.h dv/tests/tests.h dv/model/nks_model.h
+DV_SOURCES := dv/tb/main.cpp dv/tb/bench.cpp dv/tb/stimulus.cpp dv/tests/tests.cpp dv/tests/tests_fullk.cpp dv/model/nks_model.cpp
+DV_HEADERS := dv/tb/bench.h dv/tb/stimulus.h dv/tests/tests.h dv/tests/tests_fullk.h dv/model/nks_model.h
 DV_TESTS := dv/tests/tests.list
 DV_CASES := dv/tests/cases/channels.list
 DV_GENERATOR := dv/gen/make_cases.py dv/gen/check_gen.py $(wildcard dv/gen/nks_gen/*.py)

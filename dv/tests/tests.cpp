@@ -5,6 +5,8 @@
 #include <functional>
 #include <map>
 
+#include "tests_fullk.h"
+
 namespace nks_tb {
 
 namespace {
@@ -379,6 +381,11 @@ bool run_test(const std::string& name, Bench* bench, const Options& options) {
       {"regs_reset", regs_reset}, {"regs_access", regs_access},     {"traffic", traffic},
       {"latency", latency},       {"throughput", throughput},       {"case", case_file},
       {"reset_traffic", reset_traffic}, {"enable_toggle", enable_toggle},
+      {"ties", ties},
+      {"qpsk_full_k", qpsk_full_k},
+      {"saturated_order", saturated_order},
+      {"near_zero_diagonal", near_zero_diagonal},
+      {"full_scale_diagonal", full_scale_diagonal},
   };
   auto found = tests.find(name);
   if (found == tests.end()) return false;

@@ -1,0 +1,468 @@
+#include "tests_fullk.h"
+
+#include <algorithm>
+#include <cmath>
+#include <cstdlib>
+
+namespace nks_tb {
+
+namespace {
+
+constexpr uint32_t kStatusIdle = 0x00004008;
+constexpr int kLatencyLimit = 200;
+constexpr int kGridMax = 4095;
+
+int draw(std::mt19937_64* rng, int low, int high) { return std::uniform_int_distribution<int>(low, high)(*rng); }
+
+bool chance(std::mt19937_64* rng, double probability) {
+  return std::uniform_real_distribution<double>(0.0, 1.0)(*rng) < probability;
+}
+
+int16_t clamp16(int64_t value) {
+  return static_cast<int16_t>(std::min<int64_t>(32767, std::max<int64_t>(-32768, value)));
+}
+
+int16_t garbage16(std::mt19937_64* rng) { return static_cast<int16_t>(draw(rng, -32768, 32767)); }
+
+template <typename T>
+T pick(std::mt19937_64* rng, const std::vector<T>& values) {
+  return values[draw(rng, 0, static_cast<int>(values.size()) - 1)];
+}
+
+int points(int bits) { return 1 << bits; }
+
+int symbol_at(int bits, int index) { return 2 * index - points(bits) + 1; }
+
+int random_symbol(std::mt19937_64* rng, int bits) { return symbol_at(bits, draw(rng, 0, points(bits) - 1)); }
+
+int row_bits(const nks::ContextFields& fields, int row) { return fields.mod[row / 2]; }
+
+// rg of a diagonal entry
+int64_t grid_of(int16_t diagonal) { return std::min<int64_t>(kGridMax, std::max<int64_t>(1, (diagonal + 4) >> 3)); }
+
+// diagonal entry with the given rg
+int16_t diagonal_for(std::mt19937_64* rng, int grid) {
+  return clamp16(std::max(0, 8 * grid + draw(rng, -4, 3)));
+}
+
+struct Plan {
+  std::vector<int> k;
+  int layers_min = 1;
+  int layers_max = 4;
+  std::vector<int> prune;
+  int contexts = 24;
+  int vectors = 12;
+};
+
+Plan plan_from(const Bench& bench, const Options& options, int contexts) {
+  Plan plan;
+  plan.k = options.list("k", {bench.build.k_max});
+  plan.layers_max = bench.build.layers;
+  options.range("layers", &plan.layers_min, &plan.layers_max);
+  plan.layers_max = std::min(plan.layers_max, bench.build.layers);
+  plan.layers_min = std::max(1, std::min(plan.layers_min, plan.layers_max));
+  plan.prune = options.list("prune", {0, 1, 2});
+  plan.contexts = static_cast<int>(options.number("contexts", contexts));
+  plan.vectors = static_cast<int>(options.number("vpc", 12));
+  return plan;
+}
+
+// legal header, random values in every unused field
+nks::ContextFields header(const nks::Build& build, const Plan& plan, std::mt19937_64* rng, int tag) {
+  nks::ContextFields fields = {};
+  fields.tag = static_cast<uint8_t>(tag);
+  fields.layers = draw(rng, plan.layers_min, plan.layers_max);
+  fields.k = std::min(build.k_max, std::max(1, pick(rng, plan.k)));
+  fields.prune = pick(rng, plan.prune);
+  for (int layer = 0; layer < 4; ++layer) fields.mod[layer] = layer < fields.layers ? draw(rng, 1, 4) : draw(rng, 0, 7);
+  fields.nvr = static_cast<uint16_t>(chance(rng, 0.25) ? draw(rng, 1, 255) : draw(rng, 0, 65535));
+  fields.clip = static_cast<uint8_t>(chance(rng, 0.7) ? 127 : draw(rng, 1, 127));
+  fields.shift = chance(rng, 0.1) ? draw(rng, 0, 63) : draw(rng, 4, 24);
+  for (uint8_t& alpha : fields.alpha) alpha = static_cast<uint8_t>(draw(rng, 32, 192));
+  for (int row = 0; row < build.levels; ++row) {
+    for (int col = row; col < build.levels; ++col) fields.r[row][col] = garbage16(rng);
+  }
+  return fields;
+}
+
+// A saturated counter-hypothesis stays under the clip with this scaling, so the
+// LLR magnitudes show which bit values the final list holds.
+void small_llr_scale(nks::ContextFields* fields, std::mt19937_64* rng) {
+  fields->nvr = static_cast<uint16_t>(draw(rng, 1, 7));
+  fields->shift = draw(rng, 19, 22);
+  fields->clip = 127;
+}
+
+VectorItem blank_vector(const nks::ContextFields& fields, std::mt19937_64* rng) {
+  VectorItem vector = {};
+  vector.tag = fields.tag;
+  for (int16_t& entry : vector.z) entry = garbage16(rng);
+  return vector;
+}
+
+void add_context(Scenario* scenario, const nks::Build& build, const nks::ContextFields& fields,
+                 std::vector<VectorItem> vectors, std::mt19937_64* rng) {
+  ContextItem item;
+  item.fields = fields;
+  item.beats = encode_fields(build, fields);
+  scramble_ignored(build, &item.beats, rng);
+  int context = static_cast<int>(scenario->contexts.size());
+  scenario->contexts.push_back(item);
+  for (size_t index = 0; index < vectors.size(); ++index) {
+    vectors[index].context = context;
+    vectors[index].tag = fields.tag;
+    vectors[index].last = index + 1 == vectors.size();
+    scenario->vectors.push_back(vectors[index]);
+  }
+}
+
+int next_tag(std::mt19937_64* rng, int tag) { return (tag + draw(rng, 1, 3)) & 0xFF; }
+
+// z = R s + noise
+VectorItem channel_vector(const nks::ContextFields& fields, std::mt19937_64* rng, double noise) {
+  VectorItem vector = blank_vector(fields, rng);
+  int active = 2 * fields.layers;
+  for (int row = 0; row < active; ++row) {
+    vector.sent[row] = static_cast<int8_t>(random_symbol(rng, row_bits(fields, row)));
+  }
+  std::normal_distribution<double> gauss(0.0, noise);
+  for (int row = 0; row < active; ++row) {
+    double sum = gauss(*rng);
+    for (int col = row; col < active; ++col) sum += fields.r[row][col] * static_cast<double>(vector.sent[col]);
+    vector.z[row] = clamp16(std::llround(sum));
+  }
+  vector.has_sent = true;
+  return vector;
+}
+
+void channel_matrix(nks::ContextFields* fields, std::mt19937_64* rng, double amplitude) {
+  int active = 2 * fields->layers;
+  for (int row = 0; row < active; ++row) {
+    for (int col = row; col < active; ++col) {
+      double value = row == col ? std::uniform_real_distribution<double>(amplitude / 8, amplitude)(*rng)
+                                : std::uniform_real_distribution<double>(-amplitude / 2, amplitude / 2)(*rng);
+      fields->r[row][col] = clamp16(std::llround(value));
+    }
+  }
+}
+
+// Off-diagonals of row j are multiples of 8 rg_j and z_j is 8 rg_j t + u with
+// u < 8, so every path sees bg_j exactly on a point or a midpoint.
+void tie_context(Scenario* scenario, const nks::Build& build, const Plan& plan, std::mt19937_64* rng, int tag,
+                 bool qpsk) {
+  nks::ContextFields fields = header(build, plan, rng, tag);
+  if (qpsk) {
+    for (int layer = 0; layer < fields.layers; ++layer) fields.mod[layer] = 1;
+  }
+  int active = 2 * fields.layers;
+  int grid[8] = {};
+  bool wide = chance(rng, 0.25);
+  for (int row = 0; row < active; ++row) {
+    grid[row] = wide ? draw(rng, 7, 300) : draw(rng, 1, 6);
+    fields.r[row][row] = diagonal_for(rng, grid[row]);
+    for (int col = row + 1; col < active; ++col) {
+      int factor = chance(rng, 0.5) ? 0 : draw(rng, -3, 3);
+      int64_t value = 8LL * grid[row] * factor;
+      fields.r[row][col] = static_cast<int16_t>(std::abs(value) <= 32767 ? value : 0);
+    }
+  }
+
+  std::vector<VectorItem> vectors;
+  for (int count = 0; count < plan.vectors; ++count) {
+    VectorItem vector = blank_vector(fields, rng);
+    for (int row = 0; row < active; ++row) {
+      int reach = std::min(points(row_bits(fields, row)) + 1, kGridMax / grid[row]);
+      int multiple = draw(rng, -reach, reach);
+      vector.z[row] = clamp16(8LL * grid[row] * multiple + draw(rng, 0, 7));
+    }
+    vectors.push_back(vector);
+  }
+  add_context(scenario, build, fields, vectors, rng);
+}
+
+void qpsk_channel_context(Scenario* scenario, const nks::Build& build, const Plan& plan, std::mt19937_64* rng,
+                          int tag) {
+  nks::ContextFields fields = header(build, plan, rng, tag);
+  for (int layer = 0; layer < fields.layers; ++layer) fields.mod[layer] = 1;
+  double amplitude = std::ldexp(std::uniform_real_distribution<double>(0.5, 1.0)(*rng), draw(rng, 6, 12));
+  channel_matrix(&fields, rng, amplitude);
+  double noise = amplitude * std::pow(10.0, -std::uniform_real_distribution<double>(0.0, 40.0)(*rng) / 20.0);
+  std::vector<VectorItem> vectors;
+  for (int count = 0; count < plan.vectors; ++count) vectors.push_back(channel_vector(fields, rng, noise));
+  add_context(scenario, build, fields, vectors, rng);
+}
+
+// Children saturate on far, split and wide rows. Wide modulations go on top
+// and narrow ones below, because one parent's saturated order reaches the
+// ports only where the next level has fewer children per parent than K.
+enum class Shape { kFar, kSplit, kWide, kNear };
+
+void saturated_context(Scenario* scenario, const nks::Build& build, const Plan& plan, std::mt19937_64* rng,
+                       int tag) {
+  nks::ContextFields fields = header(build, plan, rng, tag);
+  small_llr_scale(&fields, rng);
+  for (int layer = 0; layer < fields.layers; ++layer) {
+    bool upper = layer == fields.layers - 1;
+    fields.mod[layer] = upper ? draw(rng, 3, 4) : (chance(rng, 0.6) ? draw(rng, 1, 2) : draw(rng, 1, 4));
+  }
+  int active = 2 * fields.layers;
+  Shape shape[8];
+  for (int row = 0; row < active; ++row) {
+    shape[row] = static_cast<Shape>(draw(rng, 0, 3));
+    int grid = 1;
+    switch (shape[row]) {
+      case Shape::kFar:
+        grid = draw(rng, 1, 3);
+        break;
+      case Shape::kSplit:
+        grid = draw(rng, 4096 / 15 + 1, 4096 / 7);
+        break;
+      case Shape::kWide:
+        grid = draw(rng, 1500, kGridMax);
+        break;
+      case Shape::kNear:
+        grid = draw(rng, 4, 64);
+        break;
+    }
+    fields.r[row][row] = grid == 1 ? static_cast<int16_t>(draw(rng, 0, 11)) : diagonal_for(rng, grid);
+    for (int col = row + 1; col < active; ++col) {
+      fields.r[row][col] = chance(rng, 0.6) ? 0 : static_cast<int16_t>(draw(rng, -64, 64));
+    }
+  }
+
+  std::vector<VectorItem> vectors;
+  for (int count = 0; count < plan.vectors; ++count) {
+    VectorItem vector = blank_vector(fields, rng);
+    for (int row = 0; row < active; ++row) {
+      int64_t grid = grid_of(fields.r[row][row]);
+      int64_t target = 0;
+      switch (shape[row]) {
+        case Shape::kFar:
+          target = (chance(rng, 0.5) ? 1 : -1) * draw(rng, 3900, 4095);
+          break;
+        case Shape::kSplit:
+          target = draw(rng, -grid, grid);
+          break;
+        case Shape::kWide:
+          target = draw(rng, -4095, 4095);
+          break;
+        case Shape::kNear:
+          target = grid * random_symbol(rng, row_bits(fields, row)) + draw(rng, -grid / 2, grid / 2);
+          break;
+      }
+      vector.z[row] = clamp16(8 * target + draw(rng, 0, 7));
+    }
+    vectors.push_back(vector);
+  }
+  add_context(scenario, build, fields, vectors, rng);
+}
+
+void near_zero_context(Scenario* scenario, const nks::Build& build, const Plan& plan, std::mt19937_64* rng,
+                       int tag) {
+  nks::ContextFields fields = header(build, plan, rng, tag);
+  int active = 2 * fields.layers;
+  int coupling = draw(rng, 0, 2);
+  for (int row = 0; row < active; ++row) {
+    fields.r[row][row] = static_cast<int16_t>(draw(rng, 0, 7));
+    for (int col = row + 1; col < active; ++col) {
+      switch (coupling) {
+        case 0:
+          fields.r[row][col] = 0;
+          break;
+        case 1:
+          fields.r[row][col] = static_cast<int16_t>(draw(rng, -8, 8));
+          break;
+        default:
+          fields.r[row][col] = garbage16(rng);
+          break;
+      }
+    }
+  }
+  std::vector<VectorItem> vectors;
+  for (int count = 0; count < plan.vectors; ++count) {
+    VectorItem vector = blank_vector(fields, rng);
+    for (int row = 0; row < active; ++row) {
+      switch (draw(rng, 0, 3)) {
+        case 0:
+          vector.z[row] = 32767;
+          break;
+        case 1:
+          vector.z[row] = -32768;
+          break;
+        case 2:
+          vector.z[row] = static_cast<int16_t>((chance(rng, 0.5) ? 1 : -1) * draw(rng, 30000, 32767));
+          break;
+        default:
+          vector.z[row] = garbage16(rng);
+          break;
+      }
+    }
+    vectors.push_back(vector);
+  }
+  add_context(scenario, build, fields, vectors, rng);
+}
+
+// bg_j is one grid step above a point along the Babai path wherever z_j fits
+void full_scale_context(Scenario* scenario, const nks::Build& build, const Plan& plan, std::mt19937_64* rng,
+                        int tag) {
+  nks::ContextFields fields = header(build, plan, rng, tag);
+  int active = 2 * fields.layers;
+  for (int row = 0; row < active; ++row) {
+    switch (draw(rng, 0, 3)) {
+      case 0:
+        fields.r[row][row] = 32767;
+        break;
+      case 1:
+        fields.r[row][row] = static_cast<int16_t>(draw(rng, 32756, 32766));
+        break;
+      case 2:
+        fields.r[row][row] = static_cast<int16_t>(draw(rng, 11600, 16383));
+        break;
+      default:
+        fields.r[row][row] = static_cast<int16_t>(draw(rng, 16384, 32767));
+        break;
+    }
+    int reach = pick(rng, std::vector<int>{0, 2048, 32767});
+    for (int col = row + 1; col < active; ++col) fields.r[row][col] = static_cast<int16_t>(draw(rng, -reach, reach));
+  }
+
+  std::vector<VectorItem> vectors;
+  for (int count = 0; count < plan.vectors; ++count) {
+    VectorItem vector = blank_vector(fields, rng);
+    int path[8] = {};
+    for (int row = active - 1; row >= 0; --row) {
+      int bits = row_bits(fields, row);
+      int64_t grid = grid_of(fields.r[row][row]);
+      int64_t cancel = 0;
+      for (int col = row + 1; col < active; ++col) cancel += static_cast<int64_t>(fields.r[row][col]) * path[col];
+      std::vector<int> fitting;
+      for (int index = 0; index < points(bits); ++index) {
+        int symbol = symbol_at(bits, index);
+        int64_t z = 8 * (grid * symbol + 1) + cancel;
+        if (z >= -32768 && z + 7 <= 32767) fitting.push_back(symbol);
+      }
+      if (fitting.empty()) {
+        vector.z[row] = garbage16(rng);
+        int64_t bg = (vector.z[row] - cancel) >> 3;
+        int best = symbol_at(bits, 0);
+        for (int index = 1; index < points(bits); ++index) {
+          int symbol = symbol_at(bits, index);
+          if (std::llabs(bg - grid * symbol) < std::llabs(bg - grid * best)) best = symbol;
+        }
+        path[row] = best;
+      } else {
+        path[row] = pick(rng, fitting);
+        vector.z[row] = static_cast<int16_t>(8 * (grid * path[row] + 1) + cancel + draw(rng, 0, 7));
+      }
+    }
+    vectors.push_back(vector);
+  }
+  add_context(scenario, build, fields, vectors, rng);
+}
+
+using ContextMaker = void (*)(Scenario*, const nks::Build&, const Plan&, std::mt19937_64*, int);
+
+void fill(Bench* bench, const Plan& plan, const std::vector<ContextMaker>& makers) {
+  int tag = draw(&bench->rng, 0, 255);
+  for (int count = 0; count < plan.contexts; ++count) {
+    tag = next_tag(&bench->rng, tag);
+    ContextMaker maker = makers[count % makers.size()];
+    maker(&bench->scenario, bench->build, plan, &bench->rng, tag);
+  }
+}
+
+void traffic_settings(Bench* bench, const Options& options) {
+  bench->traffic.ctx_valid = options.real("ctx_valid", 0.8);
+  bench->traffic.vec_valid = options.real("vec_valid", 0.8);
+  bench->traffic.llr_ready = options.real("llr_ready", 0.8);
+  bench->traffic.ready_burst = static_cast<int>(options.number("ready_burst", 0));
+  bench->set_watchdog(options.number("watchdog", 4000));
+  bench->set_cycle_limit(options.number("cycle_limit", 400000));
+}
+
+void run_scenario(Bench* bench, const Options& options, const std::string& name, double saturated_share = 0.0) {
+  int header_faults = 0;
+  for (const ContextItem& item : bench->scenario.contexts) {
+    header_faults += nks::header_fault(bench->build, item.fields);
+  }
+  bench->check(header_faults == 0, std::to_string(header_faults) + " generated contexts have header faults");
+
+  bench->reset(4);
+  bench->apb_write(reg::kIrqMask, 0xF);
+  if (options.number("alpha_regs", 0)) {
+    for (uint32_t addr : {reg::kAlphaLo, reg::kAlphaHi}) {
+      uint32_t value = 0;
+      for (int byte = 0; byte < 4; ++byte) value |= static_cast<uint32_t>(draw(&bench->rng, 32, 192)) << (8 * byte);
+      bench->apb_write(addr, value);
+    }
+  }
+
+  long stop = bench->cycle() + options.number("cycle_limit", 400000);
+  while (!(bench->all_sent() && bench->outstanding() == 0) && !bench->hung() && bench->cycle() < stop) bench->step();
+  bench->settle(4);
+
+  bool complete = bench->all_sent() && bench->outstanding() == 0 && bench->received_vectors() == bench->sent_vectors();
+  bench->check(complete, std::to_string(bench->sent_vectors()) + " vectors sent, " +
+                             std::to_string(bench->received_vectors()) + " beats received");
+  bench->check(bench->model.outstanding() == 0, "model still expects " + std::to_string(bench->model.outstanding()) +
+                                                     " beats");
+  if (complete) {
+    bench->settle(300);
+    uint32_t status = bench->apb_read(reg::kStatus);
+    uint32_t err = bench->apb_read(reg::kErr);
+    bench->check(status == kStatusIdle, "STATUS reads " + std::to_string(status) + " when idle");
+    bench->check(err == 0, "ERR reads " + std::to_string(err) + " after fault-free traffic");
+  }
+  // guards the stimulus rather than the design
+  bench->check(bench->saturated >= saturated_share * bench->received_vectors(),
+               "only " + std::to_string(bench->saturated) + " beats carry the saturated flag");
+  if (!bench->latencies.empty()) {
+    auto span = std::minmax_element(bench->latencies.begin(), bench->latencies.end());
+    bench->check(*span.first == *span.second && *span.second < kLatencyLimit,
+                 "latency from " + std::to_string(*span.first) + " to " + std::to_string(*span.second));
+  }
+  bench->report_stats(name);
+}
+
+}  // namespace
+
+void ties(Bench* bench, const Options& options) {
+  traffic_settings(bench, options);
+  Plan plan = plan_from(*bench, options, 40);
+  fill(bench, plan, {[](Scenario* scenario, const nks::Build& build, const Plan& plan, std::mt19937_64* rng,
+                        int tag) { tie_context(scenario, build, plan, rng, tag, false); }});
+  run_scenario(bench, options, "ties");
+}
+
+void qpsk_full_k(Bench* bench, const Options& options) {
+  traffic_settings(bench, options);
+  Plan plan = plan_from(*bench, options, 32);
+  fill(bench, plan, {qpsk_channel_context, [](Scenario* scenario, const nks::Build& build, const Plan& plan,
+                                              std::mt19937_64* rng, int tag) {
+         tie_context(scenario, build, plan, rng, tag, true);
+       }});
+  run_scenario(bench, options, "qpsk_full_k");
+}
+
+void saturated_order(Bench* bench, const Options& options) {
+  traffic_settings(bench, options);
+  Plan plan = plan_from(*bench, options, 40);
+  fill(bench, plan, {saturated_context});
+  run_scenario(bench, options, "saturated_order", 0.25);
+}
+
+void near_zero_diagonal(Bench* bench, const Options& options) {
+  traffic_settings(bench, options);
+  Plan plan = plan_from(*bench, options, 32);
+  fill(bench, plan, {near_zero_context});
+  run_scenario(bench, options, "near_zero_diagonal", 0.5);
+}
+
+void full_scale_diagonal(Bench* bench, const Options& options) {
+  traffic_settings(bench, options);
+  Plan plan = plan_from(*bench, options, 32);
+  fill(bench, plan, {full_scale_context});
+  run_scenario(bench, options, "full_scale_diagonal", 0.1);
+}
+
+}  // namespace nks_tb
