@@ -33,8 +33,11 @@ last column says which test or run covers each row and whether it has run.
      - medium
      - Each parent switches to a symbol counter once both remaining heads
        are saturated and emits the rest in ascending symbol order.
-     - Merge testbench saturated-children cases. Top-level directed test at
-       K = 16 is part of the full-K work and has not run.
+     - Merge testbench saturated-children cases, and the top-level test
+       ``saturated_order`` at the build's K max. A 256-QAM top level at
+       K = 16 cannot show this order at the ports, because the first
+       parent's children fill the next list, so the test checks it on lower
+       rows.
    * - DR3
      - A plain reflected Gray code over ascending points is the complement of
        the NR labels, so every LLR sign would have been inverted.
@@ -84,16 +87,16 @@ last column says which test or run covers each row and whether it has run.
      - Squares, ``8 rg^2`` and differences are held at one above the metric
        maximum instead of being cut to 24 bits, and only metric sums
        saturate.
-     - Expand unit checks at full-scale rg. Top-level directed test is part
-       of the full-K work and has not run.
+     - Expand unit checks at full-scale rg, and the top-level test
+       ``full_scale_diagonal`` with K up to the build's K max.
    * - DR9
      - The ring tables were missing from the storage budget, and four expand
        engines, cancel and Babai read one level's tables in the same cycle.
      - medium
      - Tables per row in flip-flops, and every stage latches its vector's
        slice when the vector starts.
-     - Synthesis of the large build and the full-rate test with contexts
-       changing every 12 vectors have not run.
+     - The ``throughput`` test at the build's K max, with contexts changing
+       every 12 vectors. Synthesis of the large build has not run.
    * - DR10
      - With a two-cycle Babai level, level 1's bank held the root for 33
        cycles against a 32-cycle reuse period, so vector n+8 overwrote it.
@@ -124,8 +127,9 @@ last column says which test or run covers each row and whether it has run.
      - Multiples are built by shifted adds as beats arrive, and a slot opens
        soon after its last beat. Throughput is stated with contexts sent
        ahead.
-     - Throughput measurement with contexts ahead and with a serializing
-       host has not run.
+     - The ``throughput`` test with contexts ahead, at K = 2 and at the
+       build's K max, and with a serializing host, whose rate is reported
+       only.
    * - S1
      - A slot closed as stale with no vector in flight is never freed, and
        the ring stops once allocation comes back to it.
@@ -148,5 +152,5 @@ last column says which test or run covers each row and whether it has run.
      - medium
      - The Babai path is always the nearest point, with midpoints to the
        lower symbol, also under saturation.
-     - Model self-test of the saturated QPSK case. Top-level directed test
-       has not run.
+     - Model self-test of the saturated QPSK case, and the top-level tests
+       ``saturated_order`` and ``near_zero_diagonal``.
