@@ -40,17 +40,19 @@ Features
      - threshold_cut, fallback_llr
    * - K-best selection, candidate order and ties
      - merge testbench (normal, ties, exhaust, sparse, pass-through, mixed),
-       traffic at K from 1 to K max bit-exact against the model
+       traffic at K from 1 to K max bit-exact against the model, ties,
+       qpsk_full_k
      - tie_between_parents, the K classes, k_above_qpsk_children
    * - Saturating metrics and saturated order
      - merge testbench saturate scenario, traffic with ``+style=full`` and
-       ``+style=tiny``
+       ``+style=tiny``, saturated_order, near_zero_diagonal,
+       full_scale_diagonal
      - saturated_survivor, saturated_llr
    * - LLRs, labels, clip, fallback and saturation flags
      - traffic against the model, case with ``+max_ber=0`` for the labels
      - fallback_llr, saturated_llr
    * - Latency under 200 cycles and one vector every four cycles
-     - latency, throughput
+     - latency, throughput, both also at K max
      - none
    * - Reset under traffic and the first edge after reset
      - reset_traffic, regs_reset
