@@ -34,8 +34,10 @@ DV_FILELIST_small ?= rtl/nks_small.f
 DV_DEFINES_small := -DNKS_BUILD_SMALL
 DV_RTL = $(filter-out +% -%,$(shell cat $(DV_FILELIST_$(1)) 2> /dev/null))
 
-DV_SOURCES := dv/tb/main.cpp dv/tb/bench.cpp dv/tb/stimulus.cpp dv/tests/tests.cpp dv/tests/tests_fullk.cpp dv/model/nks_model.cpp
-DV_HEADERS := dv/tb/bench.h dv/tb/stimulus.h dv/tests/tests.h dv/tests/tests_fullk.h dv/model/nks_model.h
+DV_SOURCES := dv/tb/main.cpp dv/tb/bench.cpp dv/tb/stimulus.cpp dv/tests/tests.cpp dv/tests/tests_errors.cpp \
+  dv/tests/tests_fullk.cpp dv/model/nks_model.cpp
+DV_HEADERS := dv/tb/bench.h dv/tb/stimulus.h dv/tests/tests.h dv/tests/tests_errors.h dv/tests/tests_fullk.h \
+  dv/model/nks_model.h
 DV_TESTS := dv/tests/tests.list
 DV_CASES := dv/tests/cases/channels.list
 DV_GENERATOR := dv/gen/make_cases.py dv/gen/check_gen.py $(wildcard dv/gen/nks_gen/*.py)
@@ -55,7 +57,7 @@ need_tools = for program in $(1); do \
 .PHONY: test test-verilator test-simulator dv-build dv-cases
 .PHONY: $(addprefix test-verilator-,$(DV_BUILDS)) $(addprefix test-simulator-,$(DV_BUILDS))
 
-test: model-test test-verilator test-simulator
+test: model-test test-verilator perf-quick test-simulator
 
 test-verilator: $(addprefix test-verilator-,$(DV_BUILDS))
 
@@ -91,3 +93,6 @@ $(addprefix test-verilator-,$(DV_BUILDS)): test-verilator-%: $(DV_BUILD)/verilat
 
 $(addprefix test-simulator-,$(DV_BUILDS)): test-simulator-%: $(DV_BUILD)/simulator-%/Vnks_top $(DV_BUILD)/cases/stamp $(DV_TESTS)
 	dv/tests/run_tests.sh $< $* simulator $(DV_TESTS) $(DV_BUILD)/cases $(DV_BUILD)/logs/simulator-$* $(DV_TIMEOUT)
+
+# reduced performance runs, part of test
+-include dv/perf/perf.mk

@@ -5,6 +5,7 @@
 #include <functional>
 #include <map>
 
+#include "tests_errors.h"
 #include "tests_fullk.h"
 
 namespace nks_tb {
@@ -312,10 +313,18 @@ void case_file(Bench* bench, const Options& options) {
     return;
   }
   check_encoding(bench);
+  if (options.has("dump")) {
+    bench->dump = std::fopen(options.text("dump", "").c_str(), "w");
+    bench->check(bench->dump != nullptr, "cannot write " + options.text("dump", ""));
+  }
   bench->reset(4);
   run_traffic(bench, 0, options.number("cycle_limit", 400000));
   if (check_drained(bench)) check_idle_status(bench);
   check_latency(bench, false);
+  if (bench->dump) {
+    std::fclose(bench->dump);
+    bench->dump = nullptr;
+  }
   long vectors = bench->received_vectors();
   if (options.has("max_fallback")) {
     double limit = options.real("max_fallback", 0.0);
@@ -381,6 +390,19 @@ bool run_test(const std::string& name, Bench* bench, const Options& options) {
       {"regs_reset", regs_reset}, {"regs_access", regs_access},     {"traffic", traffic},
       {"latency", latency},       {"throughput", throughput},       {"case", case_file},
       {"reset_traffic", reset_traffic}, {"enable_toggle", enable_toggle},
+      {"err_header", err_header},
+      {"err_framing", err_framing},
+      {"bind_lost_context", bind_lost_context},
+      {"bind_lost_tlast", bind_lost_tlast},
+      {"bind_mismatch", bind_mismatch},
+      {"bind_early", bind_early},
+      {"stale_ring", stale_ring},
+      {"stale_slow_context", stale_slow_context},
+      {"regs_err", regs_err},
+      {"regs_status", regs_status},
+      {"regs_set_wins", regs_set_wins},
+      {"reset_busy", reset_busy},
+      {"reset_discard", reset_discard},
       {"ties", ties},
       {"qpsk_full_k", qpsk_full_k},
       {"saturated_order", saturated_order},
