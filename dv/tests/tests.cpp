@@ -6,6 +6,7 @@
 #include <map>
 
 #include "tests_errors.h"
+#include "tests_fullk.h"
 
 namespace nks_tb {
 
@@ -402,6 +403,11 @@ bool run_test(const std::string& name, Bench* bench, const Options& options) {
       {"regs_set_wins", regs_set_wins},
       {"reset_busy", reset_busy},
       {"reset_discard", reset_discard},
+      {"ties", ties},
+      {"qpsk_full_k", qpsk_full_k},
+      {"saturated_order", saturated_order},
+      {"near_zero_diagonal", near_zero_diagonal},
+      {"full_scale_diagonal", full_scale_diagonal},
   };
   auto found = tests.find(name);
   if (found == tests.end()) return false;
