@@ -22,6 +22,8 @@ MERGE_MAKEFILE := dv/merge/merge.mk
 
 # the merge testbench adds its own targets
 -include $(MERGE_MAKEFILE)
+-include dv/coverage/coverage.mk
+-include dv/perf/perf.mk
 -include formal/formal.mk
 
 LINT_TARGETS := $(addprefix lint-,$(BUILDS))

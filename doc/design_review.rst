@@ -33,8 +33,11 @@ last column says which test or run covers each row and whether it has run.
      - medium
      - Each parent switches to a symbol counter once both remaining heads
        are saturated and emits the rest in ascending symbol order.
-     - Merge testbench saturated-children cases. Top-level directed test at
-       K = 16 is part of the full-K work and has not run.
+     - Merge testbench saturated-children cases, and the top-level test
+       ``saturated_order`` at the build's K max. A 256-QAM top level at
+       K = 16 cannot show this order at the ports, because the first
+       parent's children fill the next list, so the test checks it on lower
+       rows.
    * - DR3
      - A plain reflected Gray code over ascending points is the complement of
        the NR labels, so every LLR sign would have been inverted.
@@ -61,21 +64,23 @@ last column says which test or run covers each row and whether it has run.
      - Vectors bind in allocation order with the tag as a check. Stale slots
        close on a younger match, and a vector with no match leaves as an
        error vector.
-     - Directed binding tests (lost context, lost TLAST, mismatch, vector
-       before any context) belong to the error work and have not run.
+     - Directed tests on both builds, bit-exact against the model: a lost
+       context packet, a lost vector TLAST, tag mismatches with and without
+       a younger match, and vectors before any context.
    * - DR6
      - An LLR clip of 0 leaves the range ``[1, 0]`` empty, and a clip of 200
        leaves the 8-bit field with the wrong sign.
      - medium
      - A clip outside 1 to 127 is a header fault and poisons the context.
-     - Directed header-fault tests with clip 0 and 128 have not run.
+     - Directed header-fault test on both builds with clip 0, 128 and 255.
    * - DR7
      - A two-layer context on the large build carries zero inactive
        diagonals, which the non-positive diagonal check poisoned.
      - high
      - Only active diagonals are checked. A negative one is a fault and a
        zero one is raised to one grid step.
-     - Top-level tests with fewer layers than the build.
+     - Top-level tests with fewer layers than the build, and the directed
+       header-fault test with zero active and negative inactive diagonals.
    * - DR8
      - With R_kk near full scale, ``8 R_kk^2`` saturated at 24 bits and the
        lower side's first difference came out small, so a far child ranked
@@ -84,16 +89,16 @@ last column says which test or run covers each row and whether it has run.
      - Squares, ``8 rg^2`` and differences are held at one above the metric
        maximum instead of being cut to 24 bits, and only metric sums
        saturate.
-     - Expand unit checks at full-scale rg. Top-level directed test is part
-       of the full-K work and has not run.
+     - Expand unit checks at full-scale rg, and the top-level test
+       ``full_scale_diagonal`` with K up to the build's K max.
    * - DR9
      - The ring tables were missing from the storage budget, and four expand
        engines, cancel and Babai read one level's tables in the same cycle.
      - medium
      - Tables per row in flip-flops, and every stage latches its vector's
        slice when the vector starts.
-     - Synthesis of the large build and the full-rate test with contexts
-       changing every 12 vectors have not run.
+     - The ``throughput`` test at the build's K max, with contexts changing
+       every 12 vectors. Synthesis of the large build has not run.
    * - DR10
      - With a two-cycle Babai level, level 1's bank held the root for 33
        cycles against a 32-cycle reuse period, so vector n+8 overwrote it.
@@ -124,23 +129,27 @@ last column says which test or run covers each row and whether it has run.
      - Multiples are built by shifted adds as beats arrive, and a slot opens
        soon after its last beat. Throughput is stated with contexts sent
        ahead.
-     - Throughput measurement with contexts ahead and with a serializing
-       host has not run.
+     - The ``throughput`` test with contexts ahead, at K = 2 and at the
+       build's K max, and with a serializing host, whose rate is reported
+       only.
    * - S1
      - A slot closed as stale with no vector in flight is never freed, and
        the ring stops once allocation comes back to it.
      - high
      - A slot frees when it is closed, its packet has ended and no vector
        bound to it is in flight, including a slot closed with none.
-     - Directed test with many contexts after one stale slot has not run.
+     - Directed test on both builds with stale slots that never had a vector
+       and whose vectors were all written, followed by twenty more contexts,
+       among them a full ring that waits on a stale close.
    * - S2
      - Stale recovery could bind a vector to a younger slot that is still
        loading, so the search used the previous context's tables.
      - high
      - After closing stale slots the binding rules are applied again, so the
        vector waits while the match is loading.
-     - Directed test with a lost TLAST followed by a slowly sent context has
-       not run.
+     - Directed test on both builds with a lost TLAST followed by a slowly
+       sent context whose vector waits at the head from its first, second or
+       second-to-last beat.
    * - S3
      - When every child saturates, the Babai path as the nearest point and
        as the search's first child differ, and the LLR of a bit changes
@@ -148,5 +157,5 @@ last column says which test or run covers each row and whether it has run.
      - medium
      - The Babai path is always the nearest point, with midpoints to the
        lower symbol, also under saturation.
-     - Model self-test of the saturated QPSK case. Top-level directed test
-       has not run.
+     - Model self-test of the saturated QPSK case, and the top-level tests
+       ``saturated_order`` and ``near_zero_diagonal``.

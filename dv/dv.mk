@@ -10,6 +10,7 @@ DV_OPT_FAST ?= -O2
 DV_OPT_SLOW ?= -O0
 DV_TIMEOUT ?= 900
 DV_EXTRA_FLAGS ?=
+DV_COVERAGE ?=
 VERILATOR ?= verilator
 
 include tools/tools.mk
@@ -33,8 +34,10 @@ DV_FILELIST_small ?= rtl/nks_small.f
 DV_DEFINES_small := -DNKS_BUILD_SMALL
 DV_RTL = $(filter-out +% -%,$(shell cat $(DV_FILELIST_$(1)) 2> /dev/null))
 
-DV_SOURCES := dv/tb/main.cpp dv/tb/bench.cpp dv/tb/stimulus.cpp dv/tests/tests.cpp dv/model/nks_model.cpp
-DV_HEADERS := dv/tb/bench.h dv/tb/stimulus.h dv/tests/tests.h dv/model/nks_model.h
+DV_SOURCES := dv/tb/main.cpp dv/tb/bench.cpp dv/tb/stimulus.cpp dv/tests/tests.cpp dv/tests/tests_errors.cpp \
+  dv/tests/tests_fullk.cpp dv/model/nks_model.cpp
+DV_HEADERS := dv/tb/bench.h dv/tb/stimulus.h dv/tests/tests.h dv/tests/tests_errors.h dv/tests/tests_fullk.h \
+  dv/model/nks_model.h
 DV_TESTS := dv/tests/tests.list
 DV_CASES := dv/tests/cases/channels.list
 DV_GENERATOR := dv/gen/make_cases.py dv/gen/check_gen.py $(wildcard dv/gen/nks_gen/*.py)
@@ -54,7 +57,7 @@ need_tools = for program in $(1); do \
 .PHONY: test test-verilator test-simulator dv-build dv-cases
 .PHONY: $(addprefix test-verilator-,$(DV_BUILDS)) $(addprefix test-simulator-,$(DV_BUILDS))
 
-test: model-test test-verilator test-simulator
+test: model-test test-verilator perf-quick test-simulator
 
 test-verilator: $(addprefix test-verilator-,$(DV_BUILDS))
 
@@ -64,7 +67,8 @@ dv-build: $(foreach build,$(DV_BUILDS),$(DV_BUILD)/verilator-$(build)/Vnks_top $
 
 .SECONDEXPANSION:
 
-$(DV_BUILD)/verilator-%/Vnks_top: $$(DV_FILELIST_$$*) $$(call DV_RTL,$$*) $(DV_SOURCES) $(DV_HEADERS)
+$(DV_BUILD)/verilator-%/Vnks_top: $$(DV_FILELIST_$$*) $$(call DV_RTL,$$*) $$(filter %.sv,$$(DV_EXTRA_$$*)) \
+  $(DV_SOURCES) $(DV_HEADERS)
 	@$(call need_tools,$(VERILATOR) g++)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(call dv_flags,$*) -Mdir $(@D) > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
@@ -84,7 +88,11 @@ $(DV_BUILD)/cases/stamp: $(DV_CASES) $(DV_GENERATOR)
 dv-cases: $(DV_BUILD)/cases/stamp
 
 $(addprefix test-verilator-,$(DV_BUILDS)): test-verilator-%: $(DV_BUILD)/verilator-%/Vnks_top $(DV_BUILD)/cases/stamp $(DV_TESTS)
-	dv/tests/run_tests.sh $< $* verilator $(DV_TESTS) $(DV_BUILD)/cases $(DV_BUILD)/logs/verilator-$* $(DV_TIMEOUT)
+	dv/tests/run_tests.sh $< $* verilator $(DV_TESTS) $(DV_BUILD)/cases $(DV_BUILD)/logs/verilator-$* $(DV_TIMEOUT) \
+	  $(if $(DV_COVERAGE),$(DV_COVERAGE)/$*)
 
 $(addprefix test-simulator-,$(DV_BUILDS)): test-simulator-%: $(DV_BUILD)/simulator-%/Vnks_top $(DV_BUILD)/cases/stamp $(DV_TESTS)
 	dv/tests/run_tests.sh $< $* simulator $(DV_TESTS) $(DV_BUILD)/cases $(DV_BUILD)/logs/simulator-$* $(DV_TIMEOUT)
+
+# reduced performance runs, part of test
+-include dv/perf/perf.mk

@@ -7,47 +7,77 @@ module nks_cancel
     parameter type tok_t = nks_tok_t,
     parameter type tab_t = nks_row_tab_t
 ) (
-    input  logic  clk,
-    input  logic  rst_n,
-    input  node_t node_i,
-    input  tok_t  tok_i,
-    input  tab_t  tab_i [SLOTS],
+    input logic clk,
+    input logic rst_n,
+    input node_t node_i,
+    input tok_t tok_i,
+    input tab_t tab_i[SLOTS],
+    input rval_t [CANCEL_TERMS-1:0] entry_i[SLOTS],
     output node_t node_o,
-    output tok_t  tok_o
+    output tok_t tok_o
 );
 
   localparam int MAG_W = SYM_W - 1;
-  localparam int PROD_W = R_W + MAG_W + 1;
+  localparam int PARTS = 3;
+  localparam int CARRY_W = $clog2(PARTS * CANCEL_TERMS + 2);
+  localparam nks_terms_t TERMS = cancel_terms(CFG.levels, ROW);
 
   typedef struct packed {
     logic active;
     logic [MOD_W-1:0] mod;
-    rval_t [MAX_LEVELS-1:0] col;
+    rval_t [CANCEL_TERMS-1:0] entry;
     sub_t [NUM_ODD-1:0] sub;
   } terms_t;
 
-  // r * mag for odd mag with at most three shifted terms
-  function automatic logic signed [PROD_W-1:0] odd_product(rval_t r, logic [MAG_W-1:0] mag);
-    logic signed [PROD_W-1:0] r1;
-    logic signed [PROD_W-1:0] low;
-    logic signed [PROD_W-1:0] mid;
-    logic signed [PROD_W-1:0] high;
-    r1 = PROD_W'(r);
+  typedef struct packed {
+    sval_t [PARTS-1:0] value;
+    logic [PARTS-1:0]  carry;
+  } parts_t;
+
+  function automatic logic [MAG_W-1:0] magnitude(sym_t sym);
+    return sym[SYM_W-1] ? MAG_W'(-sym) : MAG_W'(sym);
+  endfunction
+
+  // Shifted copies of r that add up to -r * sym. A subtracted copy is inverted and owes a carry
+  // of one, so the negations join the final adder tree instead of forming carry chains of their own.
+  function automatic parts_t negated_product(rval_t r, sym_t sym);
+    logic [MAG_W-1:0] mag;
+    logic positive;
+    logic invert;
+    sval_t r1;
+    sval_t shifted;
+    parts_t parts;
+    mag = magnitude(sym);
+    positive = !sym[SYM_W-1] && sym != '0;
+    r1 = S_W'(r);
+    parts = '0;
+
+    if (mag != '0) begin
+      invert = positive ^ (mag == 4'd7 || mag == 4'd15);
+      parts.value[0] = invert ? ~r1 : r1;
+      parts.carry[0] = invert;
+    end
+
     case (mag)
-      4'd7, 4'd15: low = -r1;
-      default: low = r1;
+      4'd3, 4'd11: shifted = r1 <<< 1;
+      4'd5, 4'd13: shifted = r1 <<< 2;
+      default: shifted = '0;
     endcase
+    if (mag inside {4'd3, 4'd5, 4'd11, 4'd13}) begin
+      parts.value[1] = positive ? ~shifted : shifted;
+      parts.carry[1] = positive;
+    end
+
     case (mag)
-      4'd3, 4'd11: mid = r1 <<< 1;
-      4'd5, 4'd13: mid = r1 <<< 2;
-      default: mid = '0;
+      4'd7, 4'd9, 4'd11, 4'd13: shifted = r1 <<< 3;
+      4'd15: shifted = r1 <<< 4;
+      default: shifted = '0;
     endcase
-    case (mag)
-      4'd7, 4'd9, 4'd11, 4'd13: high = r1 <<< 3;
-      4'd15: high = r1 <<< 4;
-      default: high = '0;
-    endcase
-    return high + mid + low;
+    if (mag inside {4'd7, 4'd9, 4'd11, 4'd13, 4'd15}) begin
+      parts.value[2] = positive ? ~shifted : shifted;
+      parts.carry[2] = positive;
+    end
+    return parts;
   endfunction
 
   // table slice of the burst
@@ -58,7 +88,7 @@ module nks_cancel
   always_comb begin
     terms_in.active = tab_i[tok_i.slot].active;
     terms_in.mod = tab_i[tok_i.slot].mod;
-    terms_in.col = tab_i[tok_i.slot].col;
+    terms_in.entry = entry_i[tok_i.slot];
     terms_in.sub = tab_i[tok_i.slot].sub;
   end
 
@@ -70,30 +100,61 @@ module nks_cancel
 
   // decided symbol
   sym_t sym;
-  logic apply;
   logic negative;
   logic [MAG_W-1:0] mag;
 
   assign sym = node_i.sym[ROW];
-  assign apply = node_i.live && sym != '0;
   assign negative = sym[SYM_W-1];
-  assign mag = negative ? MAG_W'(-sym) : MAG_W'(sym);
+  assign mag = magnitude(sym);
 
-  // next row from the sub-diagonal multiples, the rest by shifted adds
-  sval_t term[ROW];
-  node_t node_d;
+  // next row from the sub-diagonal multiples
+  sval_t next_value;
+  logic  next_carry;
 
   always_comb begin
-    for (int i = 0; i < ROW - 1; i++) term[i] = S_W'(odd_product(terms.col[i], mag));
-    term[ROW-1] = S_W'(terms.sub[mag[MAG_W-1:1]]);
+    next_value = '0;
+    next_carry = 1'b0;
+    if (sym != '0) begin
+      next_value = negative ? S_W'(terms.sub[mag[MAG_W-1:1]]) : ~S_W'(terms.sub[mag[MAG_W-1:1]]);
+      next_carry = !negative;
+    end
   end
+
+  // scheduled product terms
+  parts_t parts[CANCEL_TERMS];
+
+  always_comb begin
+    for (int t = 0; t < CANCEL_TERMS; t++) begin
+      parts[t] = '0;
+      if (TERMS[t].used) parts[t] = negated_product(terms.entry[t], node_i.sym[TERMS[t].source]);
+    end
+  end
+
+  // one adder tree per row
+  node_t node_d;
+  sval_t sum;
+  logic [CARRY_W-1:0] carries;
 
   always_comb begin
     node_d = node_i;
-    if (apply) begin
-      for (int i = 0; i < ROW; i++) begin
-        node_d.s[i] = negative ? node_i.s[i] + term[i] : node_i.s[i] - term[i];
+    sum = '0;
+    carries = '0;
+    for (int i = 0; i < ROW; i++) begin
+      sum = node_i.s[i];
+      carries = '0;
+      if (i == ROW - 1) begin
+        sum += next_value;
+        carries += CARRY_W'(next_carry);
       end
+      for (int t = 0; t < CANCEL_TERMS; t++) begin
+        if (TERMS[t].used && int'(TERMS[t].target) == i) begin
+          for (int p = 0; p < PARTS; p++) begin
+            sum += parts[t].value[p];
+            carries += CARRY_W'(parts[t].carry[p]);
+          end
+        end
+      end
+      if (node_i.live) node_d.s[i] = sum + S_W'(carries);
     end
   end
 
@@ -130,9 +191,11 @@ module nks_cancel
   always_comb begin
     unused = 1'b0;
     for (int s = 0; s < SLOTS; s++) begin
-      unused ^= ^{tab_i[s].mult, tab_i[s].step, tab_i[s].coef};
+      unused ^= ^{tab_i[s].mult, tab_i[s].step, tab_i[s].col, tab_i[s].coef};
     end
-    for (int i = ROW - 1; i < MAX_LEVELS; i++) unused ^= ^terms.col[i];
+    for (int t = 0; t < CANCEL_TERMS; t++) begin
+      if (!TERMS[t].used) unused ^= ^terms.entry[t];
+    end
   end
 
 `ifndef SYNTHESIS
