@@ -36,7 +36,6 @@ $(addprefix formal-,$(FORMAL_JOBS)): formal-%:
 formal-sim: $(addprefix formal-sim-,$(FORMAL_SIM_BUILDS))
 
 $(addprefix formal-sim-,$(FORMAL_SIM_BUILDS)): formal-sim-%: $(FORMAL_BIND) formal/sim_tests.list
-	@rm -f $(FORMAL_SIM_BUILD)/dv/verilator-$*/Vnks_top $(FORMAL_SIM_BUILD)/dv/simulator-$*/Vnks_top
 	$(MAKE) -f dv/dv.mk dv-cases $(FORMAL_SIM_BUILD)/dv/verilator-$*/Vnks_top \
 	  $(FORMAL_SIM_BUILD)/dv/simulator-$*/Vnks_top BUILD=$(FORMAL_SIM_BUILD) DV_EXTRA_$*=$(abspath $(FORMAL_BIND))
 	dv/tests/run_tests.sh $(FORMAL_SIM_BUILD)/dv/verilator-$*/Vnks_top $* verilator formal/sim_tests.list \
