@@ -24,6 +24,7 @@ MERGE_MAKEFILE := dv/merge/merge.mk
 -include $(MERGE_MAKEFILE)
 -include dv/coverage/coverage.mk
 -include dv/perf/perf.mk
+-include formal/formal.mk
 
 LINT_TARGETS := $(addprefix lint-,$(BUILDS))
 ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
