@@ -24,7 +24,7 @@ UNITS = [
 ]
 
 UNIT_TESTS = {'merge': 'Makefile:merge-test'}
-TOP_TEST = 'dv/dv.mk:test-verilator-small'
+TOP_TEST = 'dv/dv.mk:test-verilator-small DV_TESTS=dv/mutants/top_tests.list'
 
 COLUMNS = ['id', 'unit', 'file', 'line', 'kind', 'operator', 'old', 'new', 'test']
 REASONS = ('build error', 'line gone')
