@@ -23,8 +23,9 @@ last column says which test or run covers each row and whether it has run.
      - high
      - The fraction is ``i/2n`` with ``i`` the active depth, from a table
        indexed by depth and layers and exact at ``i = 2n``.
-     - Top-level tests with 1 to 3 layers at high SNR with pruning on,
-       bit-exact against the model, fallback count reported.
+     - Top-level ``case`` tests with fewer layers than the build at 30 dB
+       with pruning on, bit-exact against the model, which fail above 1 %
+       fallbacks or on any hard-bit error. None fell back.
    * - DR2
      - A 256-QAM parent at K = 16 with children -11, -13 and -15 saturated.
        The two-head compare emitted them as -11, -13, -15 against the tie
@@ -53,9 +54,11 @@ last column says which test or run covers each row and whether it has run.
      - high
      - The threshold is floored at the Babai path's own partial distance, so
        the top level can never empty. Deeper levels still can.
-     - Model self-test with a list emptied at a deeper level. The fallback
-       rate and BER with and without the floor are part of the performance
-       work and have not run.
+     - Model self-test with a list emptied at a deeper level, and the
+       top-level ``case`` test with aggressive pruning, which falls back
+       bit-exact. ``make perf-prune`` measured a fallback rate of 0 % with
+       the floor and 63.6 % without it. The BER loss target of the first
+       alpha set is missed (see the known issues).
    * - DR5
      - Binding by the oldest open slot with the vector's tag waits forever
        after a lost context packet, and after a lost vector TLAST binds every
@@ -98,7 +101,7 @@ last column says which test or run covers each row and whether it has run.
      - Tables per row in flip-flops, and every stage latches its vector's
        slice when the vector starts.
      - The ``throughput`` test at the build's K max, with contexts changing
-       every 12 vectors. Synthesis of the large build has not run.
+       every 12 vectors, and ``make synth`` of the large build.
    * - DR10
      - With a two-cycle Babai level, level 1's bank held the root for 33
        cycles against a 32-cycle reuse period, so vector n+8 overwrote it.
@@ -113,14 +116,16 @@ last column says which test or run covers each row and whether it has run.
      - medium
      - Sixteen subtractors form every difference and their signs split the
        two sides.
-     - Synthesis and timing of the large build have not run.
+     - ``make synth`` of the large build. The expand paths meet the clock
+       with ideal clocks before layout.
    * - DR12
      - The finalizer's 32 multipliers were not counted, and five cycles were
        too few with shared ones.
      - medium
      - Eight multipliers shared over the four-cycle window, and a latency
        budget of 190 cycles.
-     - Fixed-latency check on every top-level test. Synthesis has not run.
+     - Fixed-latency check on every top-level test (190 cycles in the large
+       build), and ``make synth``, where the LLR unit meets the clock.
    * - DR13
      - A slot opening 35 cycles after its first beat costs 31 cycles per
        context when the host sends each context after the previous one's
