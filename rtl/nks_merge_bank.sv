@@ -290,8 +290,10 @@ module nks_merge_bank #(
   sq_t step_head;
   sym_t max_sym_head;
   node_t payload_head;
-  key_t key_in;
-  logic [FILL-1:0] smaller;
+  key_t retire_key;
+  key_t fill_key;
+  logic [FILL-1:0] retire_smaller;
+  logic [FILL-1:0] fill_smaller;
   logic [FILL-1:0] fill_before;
   logic [FILL-1:0] occupied;
 
@@ -349,7 +351,6 @@ module nks_merge_bank #(
     head_t  head_d;
     head_t  second;
     index_t second_index;
-    key_t   head_key;
     logic   second_wins;
 
     assign payload_head = payload_q[head_index];
@@ -358,13 +359,7 @@ module nks_merge_bank #(
     assign second.step = step_q[second_index];
     assign second.max_sym = max_sym_q[second_index];
 
-    // own comparator, so the select does not wait for the key_in mux
-    assign head_key = '{
-            dead: !head_q.walk.next_live,
-            metric: head_q.walk.next_metric,
-            rank: entry_q[0].rank
-        };
-    assign second_wins = entry_q[1] < head_key;
+    assign second_wins = retire_smaller[1];
 
     always_comb begin
       head_d = head_q;
@@ -421,21 +416,22 @@ module nks_merge_bank #(
     if (tok_valid_i) tok_q <= tok_i;
   end
 
-  // key compare, one comparator per entry
+  // key compare
+  // Retire and fill have a comparator per entry each, both fed from
+  // registers, so the bank state's fan-out tree stays off the compare and
+  // only steers the insert.
   always_comb begin
-    if (retiring) begin
-      key_in.dead   = !walk_head.next_live;
-      key_in.metric = walk_head.next_metric;
-      key_in.rank   = entry_q[0].rank;
-    end else begin
-      key_in.dead   = !fill_kids.node.live;
-      key_in.metric = fill_kids.node.live ? fill_kids.key : METRIC_MAX;
-      key_in.rank   = fill_rank;
-    end
+    retire_key.dead = !walk_head.next_live;
+    retire_key.metric = walk_head.next_metric;
+    retire_key.rank = entry_q[0].rank;
+    fill_key.dead = !fill_kids.node.live;
+    fill_key.metric = fill_kids.node.live ? fill_kids.key : METRIC_MAX;
+    fill_key.rank = fill_rank;
     occupied = (fill_rank == '0) ? '0 : occupied_q;
     for (int i = 0; i < FILL; i++) begin
-      smaller[i] = (entry_q[i] < key_in);
-      fill_before[i] = occupied[i] && smaller[i];
+      retire_smaller[i] = (entry_q[i] < retire_key);
+      fill_smaller[i] = (entry_q[i] < fill_key);
+      fill_before[i] = occupied[i] && fill_smaller[i];
     end
   end
 
@@ -447,7 +443,7 @@ module nks_merge_bank #(
     key_t prev_entry;
 
     if (i + 1 < FILL) begin : g_next
-      assign next_before = smaller[i+1];
+      assign next_before = retire_smaller[i+1];
       assign next_entry  = entry_q[i+1];
     end else begin : g_last
       assign next_before = 1'b0;
@@ -466,9 +462,9 @@ module nks_merge_bank #(
       entry_d[i] = entry_q[i];
       if (retiring) begin
         if (next_before) entry_d[i] = next_entry;
-        else if (i == 0 || smaller[i]) entry_d[i] = key_in;
+        else if (i == 0 || retire_smaller[i]) entry_d[i] = retire_key;
       end else if (filling && !fill_before[i]) begin
-        entry_d[i] = prev_before ? key_in : prev_entry;
+        entry_d[i] = prev_before ? fill_key : prev_entry;
       end
     end
   end
