@@ -185,34 +185,38 @@ module nks_merge_bank #(
       hi_after = hi2;
     end
 
+    // Side metrics and differences are read only while the walk is neither
+    // saturated nor finished, so they are chosen on the squares alone. When
+    // both remaining heads are saturated the chosen next metric is already
+    // METRIC_MAX, so the late saturation test steers only the symbol fields.
     walk.sat = 1'b0;
     walk.next_live = lo_rest.live || hi_rest.live;
     walk.next_metric = METRIC_MAX;
     walk.next_sym = '0;
-    walk.lo = lo_rest;
-    walk.hi = hi_rest;
+    walk.lo = lower_second ? lo_after : lo_rest;
+    walk.hi = lower_second ? hi_rest : hi_after;
 
     if (key == METRIC_MAX) begin
       walk.sat = 1'b1;
       walk.sym = lo0.live ? -max_sym : hi0.sym;
-      walk.lo = lo0;
-      walk.hi = hi0;
       count = count_up(walk.sym, lo0.live, lo0.sym, hi0.live, hi0.sym, max_sym);
       walk.next_live = count.live;
       walk.next_sym = count.sym;
       walk.lo.live = count.lower;
+      walk.lo.sym = lo0.sym;
+      walk.hi.live = hi0.live;
+      walk.hi.sym = hi0.sym;
     end else if (walk.next_live) begin
+      walk.next_metric = lower_second ? lo_rest.metric : hi_rest.metric;
       if (all_saturated(lo_rest.live, lo_rest.metric, hi_rest.live, hi_rest.metric)) begin
         walk.sat = 1'b1;
         walk.next_sym = lo_rest.live ? -max_sym : hi_rest.sym;
-      end else if (lower_second) begin
-        walk.next_metric = lo_rest.metric;
-        walk.next_sym = lo_rest.sym;
-        walk.lo = lo_after;
+        walk.lo.live = lo_rest.live;
+        walk.lo.sym = lo_rest.sym;
+        walk.hi.live = hi_rest.live;
+        walk.hi.sym = hi_rest.sym;
       end else begin
-        walk.next_metric = hi_rest.metric;
-        walk.next_sym = hi_rest.sym;
-        walk.hi = hi_after;
+        walk.next_sym = lower_second ? lo_rest.sym : hi_rest.sym;
       end
     end
 
