@@ -25,6 +25,7 @@ MERGE_MAKEFILE := dv/merge/merge.mk
 -include dv/coverage/coverage.mk
 -include dv/perf/perf.mk
 -include formal/formal.mk
+-include dv/mutants/mutants.mk
 
 LINT_TARGETS := $(addprefix lint-,$(BUILDS))
 ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
@@ -33,9 +34,17 @@ need = for program in $(1); do \
 	  command -v $$program > /dev/null || { echo "error: $$program is not on PATH" >&2; exit 1; }; \
 	done
 
-.PHONY: ci lint elab test test-files synth clean $(LINT_TARGETS) $(ELAB_TARGETS)
+.PHONY: ci ci-files lint elab test test-files synth clean $(LINT_TARGETS) $(ELAB_TARGETS)
 
-ci: lint elab test
+ci: lint elab test coverage formal formal-sim mutants
+
+# every fragment must be present, or the targets it adds cannot run
+CI_FRAGMENTS := dv/coverage/coverage.mk formal/formal.mk dv/mutants/mutants.mk dv/perf/perf.mk
+ci: ci-files
+ci-files:
+	@for file in $(CI_FRAGMENTS); do \
+	  [ -f $$file ] || { echo "error: $$file is missing, so its checks cannot run" >&2; exit 1; }; \
+	done
 
 # lint
 lint: $(LINT_TARGETS)
