@@ -48,26 +48,43 @@ The test command, also run by CI, is:
 make ci
 ```
 
-It runs `lint` (Verilator `-Wall` and slang on both builds), `elab` (the
-synthesis tool's lint with latch, loop and driver checks on both builds) and
-`test` (the reference model self-test, the merge unit testbench, and the
-top-level tests of both builds under Verilator and the simulator of record).
+It runs these targets, and each fails when a step cannot run:
+
+| Target | What it does |
+|---|---|
+| `lint` | Verilator `-Wall` and slang on both builds |
+| `elab` | the synthesis tool's lint with latch, loop and driver checks, both builds |
+| `test` | model self-test, merge unit testbench, top-level tests of both builds under Verilator and the simulator of record, short performance runs |
+| `coverage` | line and branch coverage of the RTL and the test plan's cover points |
+| `formal` | SymbiYosys proofs of ordering, ownership, credits and progress |
+| `formal-sim` | the same properties as concurrent assertions in simulation |
+| `mutants` | the drawn one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy |
+
 `.ci/run` installs what the tests need and then calls `make ci`. `make synth`
-synthesizes the large build at the slow corner and runs outside CI. The tools
-behind each step, and their versions, are listed in
-[tools/README.rst](tools/README.rst).
+synthesizes the large build at the slow corner, and `make perf-ber`,
+`make perf-nmse` and `make perf-prune` measure detection quality. They run
+outside CI. The tools behind each step, and their versions, are listed in
+[tools/README.rst](tools/README.rst). The tests are described in
+[dv/tests/README.rst](dv/tests/README.rst) and the test plan in
+[doc/test_plan.rst](doc/test_plan.rst).
 
 ## Measured results
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
-| Latency, large build | under 200 cycles | 190 cycles | `make test` (latency test) |
-| Latency, small build | under 200 cycles | 74 cycles | `make test` (latency test) |
-| Vector period, contexts sent ahead | 4 cycles | 4.000 cycles | `make test` (throughput test) |
+| Latency, large build | under 200 cycles | 190 cycles, fixed | `make test` (latency test) |
+| Latency, small build | under 200 cycles | 74 cycles, fixed | `make test` (latency test) |
+| Vector period, contexts sent ahead, K max | 4 cycles | 4.000 cycles over 2,015 vectors | `make test` (throughput test) |
+| Vector period, context sent after the previous context's vectors | reported | 4.398 cycles (large) | `make test` (throughput test) |
+| BER gap to exhaustive ML at 1e-3, 4x4 16-QAM, K = 16, pruning off | at most 0.3 dB | 0.04 dB | `make perf-ber` |
+| LLR NMSE, small build, 2x2 256-QAM, K = 8, 30 dB | at most -30 dB | -26.3 dB (missed) | `make perf-nmse` |
+| LLR NMSE, large build, 4x4 64-QAM, K = 16, 24 dB | at most -30 dB | -28.9 dB (missed) | `make perf-nmse` |
+| BER loss of the first alpha set at 1e-3 | at most 0.1 dB | 0.39 dB (missed) | `make perf-prune` |
+| Reduction in expansions, first alpha set | reported | 83.8 % | `make perf-prune` |
+| Line and branch coverage | at least 90 % | 98.8 % of lines, 98.4 % of branches, every cover point hit | `make coverage` |
+| Worst setup slack at 480 MHz, slow corner, ideal clocks | no negative slack | -39.9 ps (missed, 99 failing endpoints) | `make synth` |
 
-Tests so far run at K = 1 and 2 only. The figures not listed here (BER
-against ML, LLR NMSE, pruning loss, timing at 480 MHz) have not been
-measured yet.
+Layout (`make pnr`) and the netlist equivalence check have not been run.
 
 ## Known issues
 
