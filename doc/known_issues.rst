@@ -42,11 +42,18 @@ Missed targets
        rule, which the requirement fixes.
    * - Setup timing at 480 MHz, large build, slow corner (``make synth``)
      - no negative slack
-     - see the README
-     - Two attempts were made in the RTL (pipelining and precomputation in
-       expand, Babai and merge, then the merge retire path). The remaining
-       failing endpoints are in the merge bank's retire and fill decode.
-       The figure is ``report_checks`` with ideal clocks before layout.
+     - -39.9 ps, 99 failing endpoints
+     - Two attempts were made in the RTL. The first pipelined and
+       precomputed paths in expand, Babai and merge (from -327 ps). The
+       second split the merge bank's retire and fill comparators (from
+       -53.6 ps). Of the remaining endpoints, 65 are in the merge bank's
+       fill path, at most 16.2 ps short. A further merge change closed the
+       merge bank entirely, but synthesis then sized other units worse
+       (-267.9 ps on the Babai root token into the first expand stage), so
+       it was not kept. That path needs the slot of each burst announced a
+       cycle ahead, so that expand and cancel latch their table slice before
+       slot 0. The figure is ``report_checks`` with ideal clocks before
+       layout.
 
 Not yet built or not yet run
 ----------------------------
