@@ -26,6 +26,8 @@ target.
   threshold floored at the Babai partial distance.
 - Bit-exact ordering rules (metric, parent rank, symbol) and saturating
   metrics, so the RTL matches the C++ reference model beat for beat.
+- Cancellation spread over the levels by a fixed schedule, at most four
+  product terms per survivor per level, each formed with shifted adds.
 - Max-log LLRs with NR modulation-mapper labels, scaling by the
   noise-variance reciprocal, rounding and a per-context clip, with fallback
   and saturation flags.
