@@ -167,7 +167,7 @@ def main():
     parser.add_argument('--id', action='append', default=[], help='run this row')
     parser.add_argument('--work', default=os.path.join(ROOT, 'build', 'mutants'))
     parser.add_argument('--timeout', type=int, default=1800, help='wall clock limit a mutant, s')
-    parser.add_argument('--jobs', type=int, default=1, choices=(1, 2))
+    parser.add_argument('--jobs', type=int, default=1)
     parser.add_argument('--command', help='shell command run in the copy instead of the row test; '
                         '{test} stands for the test column')
     parser.add_argument('--keep', action='store_true', help='keep the build of killed mutants')
@@ -208,6 +208,8 @@ def main():
     results = [{'row': row, 'result': 'baseline failed', 'seconds': 0, 'note': broken[row['test']]}
                for row in selected if row['test'] in broken]
     runnable = [row for row in selected if row['test'] not in broken]
+    if args.jobs < 1:
+        parser.error('--jobs must be at least 1')
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results += list(pool.map(lambda row: mutant(row, args), runnable))
     results.sort(key=lambda result: selected.index(result['row']))
