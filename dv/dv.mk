@@ -38,6 +38,7 @@ DV_SOURCES := dv/tb/main.cpp dv/tb/bench.cpp dv/tb/stimulus.cpp dv/tests/tests.c
   dv/tests/tests_fullk.cpp dv/model/nks_model.cpp
 DV_HEADERS := dv/tb/bench.h dv/tb/stimulus.h dv/tests/tests.h dv/tests/tests_errors.h dv/tests/tests_fullk.h \
   dv/model/nks_model.h
+DV_CHECKS := dv/tb/nks_checks.sv
 DV_TESTS := dv/tests/tests.list
 DV_CASES := dv/tests/cases/channels.list
 DV_GENERATOR := dv/gen/make_cases.py dv/gen/check_gen.py $(wildcard dv/gen/nks_gen/*.py)
@@ -48,7 +49,7 @@ dv_flags = --cc --exe --build -j $(DV_JOBS) --output-groups 0 --top-module $(DV_
   --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style $(DV_EXTRA_FLAGS) \
   -CFLAGS "$(DV_CXXFLAGS) -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/tests -I$(CURDIR)/dv/model $(DV_DEFINES_$(1))" \
   -MAKEFLAGS "OPT_FAST=$(DV_OPT_FAST) OPT_SLOW=$(DV_OPT_SLOW) OPT_GLOBAL=-O2" \
-  -f $(DV_FILELIST_$(1)) $(DV_DEFINES_$(1)) $(DV_EXTRA_$(1)) $(abspath $(DV_SOURCES)) -o Vnks_top
+  -f $(DV_FILELIST_$(1)) $(DV_DEFINES_$(1)) $(abspath $(DV_CHECKS)) $(DV_EXTRA_$(1)) $(abspath $(DV_SOURCES)) -o Vnks_top
 
 need_tools = for program in $(1); do \
 	  command -v $$program > /dev/null || { echo "error: $$program is not on PATH" >&2; exit 1; }; \
@@ -68,7 +69,7 @@ dv-build: $(foreach build,$(DV_BUILDS),$(DV_BUILD)/verilator-$(build)/Vnks_top $
 .SECONDEXPANSION:
 
 $(DV_BUILD)/verilator-%/Vnks_top: $$(DV_FILELIST_$$*) $$(call DV_RTL,$$*) $$(filter %.sv,$$(DV_EXTRA_$$*)) \
-  $(DV_SOURCES) $(DV_HEADERS)
+  $(DV_CHECKS) $(DV_SOURCES) $(DV_HEADERS)
 	@$(call need_tools,$(VERILATOR) g++)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(call dv_flags,$*) -Mdir $(@D) > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
