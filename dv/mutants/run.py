@@ -19,7 +19,7 @@ from draw import read_table  # noqa: E402
 
 COPIED = ['Makefile', 'rtl', 'dv', 'tools', 'include', 'syn']
 FILE_LISTS = ['rtl/nks_large.f', 'rtl/nks_small.f']
-CLOSING = re.compile(r'(\d+) passed, (\d+) failed\s*$', re.M)
+CLOSING = re.compile(r'(\d+) passed, (\d+) failed\b')
 MAKE_VARIABLES = ('MAKEFLAGS', 'MFLAGS', 'MAKELEVEL', 'MAKEOVERRIDES')
 
 
