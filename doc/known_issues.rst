@@ -67,9 +67,17 @@ Not yet built or not yet run
    * - Layout and equivalence
      - ``make pnr``, the netlist equivalence check and the gate-level reset
        check have not been run.
-   * - Mutants of the units without a testbench of their own
-     - The top-level mutants run against a reduced small-build test list
-       (``dv/mutants/top_tests.list``) to keep their run time within CI.
+   * - Top-level mutants
+     - They run against a reduced small-build test list
+       (``dv/mutants/top_tests.list``) to keep their run time within CI, so
+       a fault that only the large build or another test shows is not
+       caught there. Of the 30 rows, 28 are killed and two are waived
+       (``dv/mutants/waivers.tsv``) because their lines cannot reach a port.
+       No equivalence proof has been run for them.
+   * - CI run time
+     - ``make ci`` took about 27 minutes on 8 cores, most of it in coverage,
+       the bound properties in simulation and the mutants, which rebuild the
+       small build once each. A 2-core machine takes several times as long.
    * - DR2 at the top level
      - The order of a top-level parent's own saturated children cannot be
        seen at the ports, because the first parent's children fill the next
