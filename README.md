@@ -84,6 +84,7 @@ outside CI. The tools behind each step, and their versions, are listed in
 | BER loss of the first alpha set at 1e-3 | at most 0.1 dB | 0.39 dB (missed) | `make perf-prune` |
 | Reduction in expansions, first alpha set | reported | 83.8 % | `make perf-prune` |
 | Line and branch coverage | at least 90 % | 98.8 % of lines, 98.4 % of branches, every cover point hit | `make coverage` |
+| Drawn one-line RTL faults caught | every one, at most two waived | 28 of 30 killed, 2 waived | `make mutants` |
 | Worst setup slack at 480 MHz, slow corner, ideal clocks | no negative slack | -39.9 ps (missed, 99 failing endpoints) | `make synth` |
 
 Layout (`make pnr`) and the netlist equivalence check have not been run.
