@@ -83,7 +83,7 @@ outside CI. The tools behind each step, and their versions, are listed in
 | LLR NMSE, large build, 4x4 64-QAM, K = 16, 24 dB | at most -30 dB | -28.9 dB (missed) | `make perf-nmse` |
 | BER loss of the first alpha set at 1e-3 | at most 0.1 dB | 0.39 dB (missed) | `make perf-prune` |
 | Reduction in expansions, first alpha set | reported | 83.8 % | `make perf-prune` |
-| Line and branch coverage | at least 90 % | 98.8 % of lines, 98.4 % of branches, every cover point hit | `make coverage` |
+| Line and branch coverage | at least 90 % | 98.8 % of lines, 98.5 % of branches, every cover point hit | `make coverage` |
 | Drawn one-line RTL faults caught | every one, at most two waived | 28 of 30 killed, 2 waived | `make mutants` |
 | Worst setup slack at 480 MHz, slow corner, ideal clocks | no negative slack | -39.9 ps (missed, 99 failing endpoints) | `make synth` |
 
