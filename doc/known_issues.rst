@@ -75,7 +75,7 @@ Not yet built or not yet run
        (``dv/mutants/waivers.tsv``) because their lines cannot reach a port.
        No equivalence proof has been run for them.
    * - CI run time
-     - ``make ci`` took about 27 minutes on 8 cores, most of it in coverage,
+     - ``make ci`` (through ``.ci/run``) took about 38 minutes on 8 cores, most of it in coverage,
        the bound properties in simulation and the mutants, which rebuild the
        small build once each. A 2-core machine takes several times as long.
    * - DR2 at the top level
