@@ -277,23 +277,25 @@ at the last row. With ``n`` active layers, levels ``d <= L - 2n`` are
 pass-through, and level ``d`` is at active depth ``i = d - (L - 2n)``, from 1
 to ``2n``. The latency does not depend on ``n``, K or the modulations.
 
-Metric grid
-~~~~~~~~~~~
+Metrics
+~~~~~~~
 
-All metrics are unsigned 24-bit integers on a grid three bits coarser than R.
+Metrics are unsigned 24-bit integers in units of 64 squared R LSBs.
 ``METRIC_MAX`` is ``2^24 - 1``. For a path with symbols decided on rows above
 ``j``:
 
 * ``b_j = z_j - sum over k > j of R_jk s_k``, exact;
-* ``bg_j = floor(b_j / 8)``, an arithmetic shift;
-* ``rg_j = min(4095, max(1, floor((R_jj + 4) / 8)))``, the diagonal rounded to
-  the grid;
-* the child with symbol ``s`` has ``e = bg_j - rg_j s`` and metric
-  ``min(METRIC_MAX, parent metric + e^2)``, where ``e^2`` is exact.
+* ``r_j = max(16, R_jj)``, the active diagonal raised to at least 16;
+* the child with symbol ``s`` has the exact residual ``e = b_j - r_j s`` and
+  metric ``min(METRIC_MAX, parent metric + floor(e^2 / 64))``.
 
-The root has metric 0. A metric equal to ``METRIC_MAX`` is saturated. A
-pass-through level gives each parent exactly one child, symbol 0, with the
-parent's metric.
+The root has metric 0. A metric equal to ``METRIC_MAX`` is saturated, and
+every descendant of a saturated path is saturated. A pass-through level gives
+each parent exactly one child, symbol 0, with the parent's metric.
+
+Because ``r_j >= 16``, two children of one parent with different ``e^2``
+differ in ``e^2`` by at least 64, so they never have the same metric unless
+both are saturated.
 
 Candidate order
 ~~~~~~~~~~~~~~~
@@ -306,18 +308,19 @@ Babai path and thresholds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The Babai path is found by successive cancellation over the active rows from
-``j = 2n - 1`` down to 0. At each row its symbol is the point nearest to
-``bg_j / rg_j``, that is the symbol with the smallest ``|bg_j - rg_j s|``, and a
-value exactly between two points takes the lower symbol. This rule holds even
-when the metric is saturated. The Babai partial distance ``D_i`` is the
-metric of the Babai path after active depth ``i``, with the same saturation,
+``j = 2n - 1`` down to 0. At each row its symbol is the point of the row's
+constellation with the smallest ``|b_j - r_j s|``, and a value exactly
+between two points takes the lower symbol. This rule holds even when the
+metric is saturated. The Babai partial distance ``D_i`` is the metric of the
+Babai path after active depth ``i``, with the same arithmetic and saturation,
 and ``C = D_2n``.
 
 With pruning on, the threshold at active depth ``i`` is
 
 * ``frac(i, n) = floor(256 i / (2n) + 1/2)``, so ``frac(2n, n) = 256``;
 * ``coef_i = floor((alpha_i frac(i, n) + 128) / 256)``;
-* ``thr_i = min(METRIC_MAX, max(D_i, floor(coef_i C / 64)))``.
+* ``thr_i = min(METRIC_MAX, max(F_i, floor(coef_i C / 64)))``, with the floor
+  ``F_i = D_i``.
 
 ``alpha_i`` comes from header beat 1 when ``prune`` is 2 and from the ALPHA
 registers when ``prune`` is 1. With pruning off there is no threshold.
@@ -369,27 +372,30 @@ CLOSED.
   vector bound to it has been written into the output buffer. This includes a
   slot closed while no vector of it is in flight.
 
-The vector at the head of the input buffer binds by these rules, applied in
-order and evaluated on the slot states at the start of the cycle:
+A vector binds at the edge of its handshake, so vectors bind in handshake
+order. ``vec_tready`` is low in every cycle in which no allocated slot is
+LOADING or OPEN, and a vector that arrives before its context therefore waits
+at the port. The rules below are applied in order and evaluated on the slot
+states at the start of the handshake cycle. A context beat accepted at the
+same edge is not seen.
 
-#. Let A be the oldest allocated slot that is not CLOSED. With none, the
-   vector waits.
-#. If A is LOADING, the vector waits.
-#. If A's tag equals the vector's tag, the vector binds to A. If the vector
-   has TLAST, A becomes CLOSED.
+#. Let A be the oldest allocated slot that is not CLOSED.
+#. If A's tag equals the vector's tag, the vector binds to A, whether A is
+   LOADING or OPEN. If the vector has TLAST, A becomes CLOSED.
 #. Otherwise, if a younger allocated slot that is not CLOSED has the vector's
    tag, let Y be the oldest such slot. Every slot older than Y that is not
-   CLOSED becomes CLOSED as stale, the stale error bit is set, and the rules
-   are applied again from the start, so the vector waits while Y is LOADING.
+   CLOSED becomes CLOSED as stale, the stale error bit is set, and the vector
+   binds to Y. If the vector has TLAST, Y becomes CLOSED.
 #. Otherwise the vector is unmatched. It is admitted as an error vector and
-   the unmatched error bit is set.
+   the unmatched error bit is set. A context that is allocated later never
+   changes this outcome.
 
 Admission and order
 -------------------
 
-The input buffer holds two vectors. The head vector is admitted when it binds
-or is unmatched, an output credit is free, and at least four cycles have
-passed since the previous admission. The block has 64 credits, one per output
+The input buffer holds two bound vectors. The head vector is admitted when
+its slot is OPEN or it is unmatched, an output credit is free, and at least
+four cycles have passed since the previous admission. The block has 64 credits, one per output
 buffer entry. A credit is taken at admission and returned when the LLR beat
 is accepted downstream. Once admitted, a vector never stalls. Output beats
 leave in admission order, exactly one per admitted vector.
@@ -401,7 +407,7 @@ closes like any other.
 
 Latency is counted in cycles from the cycle of the vector handshake to the
 first cycle in which its LLR beat has TVALID high. It is the same for every
-vector that finds the input buffer empty, binds at once, finds a credit and
+vector that finds the input buffer empty and its slot OPEN, finds a credit and
 is not held by the four-cycle spacing, and whose beat is not held behind an
 older beat. It must be under 200 cycles in both builds. The README gives the
 measured value.
@@ -435,8 +441,8 @@ Each fault sets one sticky bit of the ERR register.
      - a vector admitted by binding rule 5
      - error vector
 
-A zero active diagonal is not a fault. It is raised to one grid step by the
-``rg_j`` rule. When TLAST comes early, the packet ends at that beat. When it
+An active diagonal below 16, zero included, is not a fault. It is raised to
+16 by the ``r_j`` rule. When TLAST comes early, the packet ends at that beat. When it
 is missing on the last beat, the slot is complete at that beat and the
 following beats, up to and including the next beat with TLAST, are discarded.
 
@@ -512,9 +518,8 @@ completes at that edge is not seen.
 An ERR bit is set in the cycle after its fault is detected, which may be
 some cycles after the handshake that carried it. When a fault and a
 write-one-to-clear of the same ERR bit meet in one cycle, the bit stays set.
-A context beat that arrives while no vector waits cannot change the binding
-of a vector already admitted, so a vector is unmatched only against the
-slots allocated when it is admitted.
+A vector is unmatched only against the slots allocated at the start of its
+handshake cycle.
 
 Reset
 -----
