@@ -54,16 +54,19 @@ package nks_pkg;
   localparam int BITS_PER_LAYER = 8;
   localparam int LLR_COUNT = MAX_LAYERS * BITS_PER_LAYER;
 
-  // metric grid
-  localparam int GRID_SHIFT = 3;
-  localparam int B_W = S_W - GRID_SHIFT;
-  localparam int RG_W = R_W - 1 - GRID_SHIFT;
-  localparam int MULT_W = RG_W + 4;
-  localparam int E_W = B_W + 1;
+  // metric arithmetic
+  // A child's metric is floor(e^2 / 2^METRIC_SHIFT) above its parent's, with e
+  // the exact residual. Wide sums carry the low bits and saturate at WIDE_SAT.
+  localparam int METRIC_SHIFT = 6;
+  localparam int DIAG_W = R_W - 1;
+  localparam int DIAG_MIN = 1 << (METRIC_SHIFT - 2);
+  localparam int MULT_W = DIAG_W + 4;
+  localparam int E_W = S_W + 1;
+  localparam int STEP_W = 2 * DIAG_W + 3;
   localparam int METRIC_W = 24;
   localparam logic [METRIC_W-1:0] METRIC_MAX = {METRIC_W{1'b1}};
-  localparam int SQ_W = METRIC_W + 1;
-  localparam logic [SQ_W-1:0] SQ_SAT = {1'b1, {METRIC_W{1'b0}}};
+  localparam int WIDE_W = METRIC_W + METRIC_SHIFT + 1;
+  localparam logic [WIDE_W-1:0] WIDE_SAT = {1'b1, {(WIDE_W - 1) {1'b0}}};
 
   // stream widths
   localparam int CTX_DATA_W = 64;
@@ -169,8 +172,9 @@ package nks_pkg;
   typedef logic signed [SYM_W-1:0] sym_t;
   typedef logic signed [S_W-1:0] sval_t;
   typedef logic [METRIC_W-1:0] metric_t;
-  typedef logic [SQ_W-1:0] sq_t;
+  typedef logic [WIDE_W-1:0] wide_t;
   typedef logic [MULT_W-1:0] mult_t;
+  typedef logic [STEP_W-1:0] step_t;
   typedef logic signed [R_W-1:0] rval_t;
   typedef logic signed [SUB_W-1:0] sub_t;
 
@@ -192,7 +196,7 @@ package nks_pkg;
     logic active;
     logic [MOD_W-1:0] mod;
     mult_t [NUM_MULT-1:0] mult;
-    sq_t step;
+    step_t step;
     rval_t [MAX_LEVELS-1:0] col;
     sub_t [NUM_ODD-1:0] sub;
     logic [COEF_W-1:0] coef;
@@ -236,12 +240,12 @@ package nks_pkg;
     sval_t [MAX_LEVELS-1:0] s;
   } nks_node_t;
 
-  // one zig-zag side of a parent
+  // one zig-zag side of a parent, w = parent * 2^METRIC_SHIFT + e^2 of its head
   typedef struct packed {
     logic live;
     sym_t sym;
-    sq_t e2;
-    sq_t diff;
+    wide_t w;
+    wide_t diff;
   } nks_side_t;
 
   // a parent with its enumerated children, expand to merge
@@ -250,7 +254,7 @@ package nks_pkg;
     logic key_lo;
     nks_side_t lo;
     nks_side_t hi;
-    sq_t step;
+    wide_t step;
     sym_t max_sym;
     nks_node_t node;
   } nks_kids_t;
@@ -266,11 +270,21 @@ package nks_pkg;
     logic last;
   } nks_beat_t;
 
-  // saturating metric sum
-  function automatic metric_t metric_add(metric_t parent, sq_t e2);
-    logic [SQ_W:0] sum;
-    sum = {1'b0, {1'b0, parent}} + {1'b0, e2};
-    return (sum > {2'b00, METRIC_MAX}) ? METRIC_MAX : sum[METRIC_W-1:0];
+  // saturating sum of non-negative wide terms
+  function automatic wide_t wide_add(wide_t a, wide_t b);
+    logic [WIDE_W:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return (sum >= {1'b0, WIDE_SAT}) ? WIDE_SAT : sum[WIDE_W-1:0];
+  endfunction
+
+  // metric of a wide sum
+  function automatic metric_t wide_metric(wide_t w);
+    return (w >= WIDE_SAT) ? METRIC_MAX : w[METRIC_SHIFT+:METRIC_W];
+  endfunction
+
+  // wide form of a metric, exact because the low bits are zero
+  function automatic wide_t metric_wide(metric_t metric);
+    return (metric == METRIC_MAX) ? WIDE_SAT : {1'b0, metric, {METRIC_SHIFT{1'b0}}};
   endfunction
 
   // cancellation terms of one build at one row
