@@ -200,9 +200,20 @@ void test_thresholds() {
   thresholds(context, kDefaultAlpha, floor_partial, threshold);
   check_equal(threshold[1], 30000u, "thr_1 floored at D_1");
   check_equal(threshold[2], 46000u, "thr_2 floored at D_2");
-  thresholds(context, kDefaultAlpha, floor_partial, threshold, false);
+  thresholds(context, kDefaultAlpha, floor_partial, threshold, Floor::kNone);
   check_equal(threshold[1], 24375u, "thr_1 without the floor");
   check_equal(threshold[2], 45000u, "thr_2 without the floor");
+
+  // floor candidates at depth 1 with D_1 = 30000, C = 60000 and coef_1 = 26
+  check_equal(threshold_floor(Floor::kEighth, 26, 30000, 60000), 33750u, "floor D + (C - D) / 8");
+  check_equal(threshold_floor(Floor::kQuarter, 26, 30000, 60000), 37500u, "floor D + (C - D) / 4");
+  check_equal(threshold_floor(Floor::kHalf, 26, 30000, 60000), 45000u, "floor D + (C - D) / 2");
+  check_equal(threshold_floor(Floor::kCoefficient, 26, 30000, 60000), 42187u, "floor D + floor(26 (C - D) / 64)");
+  check_equal(threshold_floor(Floor::kNone, 26, 30000, 60000), 0u, "no floor");
+  check_equal(threshold_floor(Floor::kQuarter, 26, 30001, 30004), 30001u, "floor share rounds down");
+  thresholds(context, kDefaultAlpha, floor_partial, threshold, Floor::kQuarter);
+  check_equal(threshold[1], 37500u, "thr_1 with the quarter floor");
+  check_equal(threshold[4], 77812u, "thr_4 above every floor");
 
   uint32_t saturated[9] = {0, 100, kMetricMax, kMetricMax, kMetricMax};
   thresholds(context, kDefaultAlpha, saturated, threshold);
@@ -231,12 +242,16 @@ void test_hand_qpsk() {
   for (const Build& build : {Build::large(), Build::small()}) {
     std::string suffix = build.layers == 4 ? " (large)" : " (small)";
 
-    // list [(-1,+1) 74, (-1,-1) 28514], so bit 0 has no counter-hypothesis
+    // row 1: b = 600, +1 gives e = -40 (25), -1 gives e = 1240 (24025)
+    // row 0 under +1: b = -740, -1 gives e = 60 (56), +1 gives e = -1540 (37056)
+    // row 0 under -1: b = -260, -1 gives e = 540 (4556), +1 gives e = -1060 (17556)
+    // list (s0, s1) [(-1,+1) 81, (-1,-1) 28581], so bit 0 has no counter-hypothesis
     Stats stats;
     OutBeat got = detect(build, hand_context(2, 100), z, 0x3C, true, kDefaultAlpha, &stats);
     int8_t bytes[32] = {-100, 83};
     check_beat(got, expected_beat(bytes, 0x1, 0x3C, 0, true), "qpsk hand case K=2" + suffix);
-    check_equal(stats.babai_metric, 74u, "qpsk hand case C" + suffix);
+    check_equal(stats.babai_metric, 81u, "qpsk hand case C" + suffix);
+    check_equal(stats.partial[1], 25u, "qpsk hand case D_1" + suffix);
     check_equal(stats.list_size[0], 2, "qpsk hand case list at depth 1" + suffix);
     check_equal(stats.list_size[1], 2, "qpsk hand case list at depth 2" + suffix);
     check_equal(stats.children, 6L, "qpsk hand case children formed" + suffix);
@@ -245,8 +260,8 @@ void test_hand_qpsk() {
     got = detect(build, hand_context(1, 100), z, 0x3C, false, kDefaultAlpha);
     check_beat(got, expected_beat(single, 0x1, 0x3C, 0, false), "qpsk hand case K=1" + suffix);
 
-    // all four paths: bit 0 counter 37274, (37200*3 + 512) >> 10 = 109
-    int8_t full[32] = {-109, 83};
+    // all four paths: bit 0 counter 37081, (37000*3 + 512) >> 10 = 108
+    int8_t full[32] = {-108, 83};
     got = detect(build, hand_context(4, 127), z, 0x3C, false, kDefaultAlpha);
     check_beat(got, expected_beat(full, 0x1, 0x3C, 0, false), "qpsk hand case K=4" + suffix);
 
@@ -269,7 +284,7 @@ void test_saturation() {
   context.clip = 50;
   const int16_t z[8] = {32000, -80};
 
-  // bg_0 = (32000 + 8000) / 8 = 5000, rg_0 = 1, both children saturate and -1 stays
+  // row 1 takes -1 at e = 0, then b_0 = 40000 and r_0 = 16, both children saturate and -1 stays
   Stats stats;
   OutBeat got = detect(Build::large(), context, z, 0x11, false, kDefaultAlpha, &stats);
   int8_t bytes[32] = {-1, -50};
@@ -277,16 +292,195 @@ void test_saturation() {
   check_equal(stats.babai_metric, kMetricMax, "saturated Babai metric");
   check_equal(stats.hard_metric, kMetricMax, "saturated hard metric");
 
-  // bg_1 = 4095 and rg_1 = 1: -1 gives 4096^2 and saturates, +1 gives 4094^2 and does not
+  // r_1 = 16: -1 gives e = 32783 and saturates, +1 gives e = 32751 (16759812) and does not
   ContextFields edge = make_context(0x12, 1, 4, 1);
   edge.r[1][1] = 8;
   edge.r[0][0] = 8;
   edge.clip = 127;
   const int16_t high[8] = {8, 32767};
   got = detect(Build::small(), edge, high, 0x12, false, kDefaultAlpha, &stats);
-  check_equal(stats.babai_metric, 16760836u, "largest unsaturated square");
+  check_equal(stats.babai_metric, 16759813u, "large unsaturated square");
   check((got.user & tuser::kSaturated) != 0, "saturated counter-hypothesis sets the flag");
   check_equal(static_cast<int>(got.data.byte(1)), 127, "saturated counter-hypothesis clipped");
+  check_equal(static_cast<int>(got.data.byte(0)), 8, "counter-hypothesis 8 above a large metric");
+
+  // A sum of exactly METRIC_MAX is saturated and one below is not. Row 1 gives 11262 under +1 and
+  // 95093 under -1, row 0 then gives 16765953 and 16682121 at s0 = +1.
+  ContextFields limit = make_context(0x13, 1, 4, 1);
+  limit.r[1][1] = 809;
+  limit.r[0][1] = -41;
+  limit.r[0][0] = 16;
+  const int16_t limit_z[8] = {32732, 1658};
+  got = detect(Build::large(), limit, limit_z, 0x13, false, kDefaultAlpha, &stats);
+  int8_t limit_bytes[32] = {1, -1};
+  check_beat(got, expected_beat(limit_bytes, 0x2, 0x13, tuser::kSaturated, false), "sums at the 24-bit limit");
+  check_equal(stats.partial[1], 11262u, "limit case D_1");
+  check_equal(stats.babai_metric, kMetricMax, "sum of exactly METRIC_MAX");
+  check_equal(stats.hard_metric, kMetricMax - 1, "sum one below METRIC_MAX");
+  check_equal(stats.final_count, 4, "limit case list length");
+  const int order[4][2] = {{1, -1}, {-1, 1}, {1, 1}, {-1, -1}};
+  bool ordered = true;
+  for (int rank = 0; rank < 4; ++rank) {
+    ordered = ordered && stats.final_symbol[rank][0] == order[rank][0] && stats.final_symbol[rank][1] == order[rank][1];
+  }
+  check(ordered, "saturated paths follow by parent rank and symbol");
+
+  check_equal(child_metric(0, 32784, 16, 1), kMetricMax, "e = 32768 alone saturates");
+  check_equal(child_metric(0, 32783, 16, 1), 16776192u, "e = 32767 alone does not");
+  check_equal(child_metric(kMetricMax - 1, 16, 16, 1), kMetricMax - 1, "zero increment below the limit");
+  check_equal(child_metric(kMetricMax - 1, 0, 16, 1), kMetricMax, "increment of 4 reaches the limit");
+  check_equal(child_metric(kMetricMax, 0, 16, 1), kMetricMax, "a saturated parent stays saturated");
+}
+
+// Babai path and search under the exact residual rule
+
+// first final-list entry with these symbols on rows 0 and 1, or METRIC_MAX + 1
+uint64_t final_metric_of(const Stats& stats, int symbol0, int symbol1) {
+  for (int rank = 0; rank < stats.final_count; ++rank) {
+    if (stats.final_symbol[rank][0] == symbol0 && stats.final_symbol[rank][1] == symbol1) return stats.final_metric[rank];
+  }
+  return uint64_t{kMetricMax} + 1;
+}
+
+void test_raised_diagonal() {
+  // Every active diagonal below 16 acts as 16. At b = 0 (16-QAM row 1) the children are -1 and +1
+  // at 4 and -3 and +3 at 36, so K = 2 keeps -1 and +1. At b = 1 they are +1 at 3 and -1 at 4.
+  // Row 0 at b = 3 gives +1 2, -1 5, +3 31, -3 40.
+  for (int diagonal : {0, 1, 4, 15, 16}) {
+    std::string name = " R_jj=" + std::to_string(diagonal);
+    ContextFields qam = make_context(0x31, 1, 2, 2);
+    qam.r[0][0] = static_cast<int16_t>(diagonal);
+    qam.r[1][1] = static_cast<int16_t>(diagonal);
+
+    Stats stats;
+    const int16_t midpoint[8] = {3, 0};
+    OutBeat got = detect(Build::large(), qam, midpoint, 0x31, false, kDefaultAlpha, &stats);
+    int8_t midpoint_bytes[32] = {127, -1, 127, 127};
+    check_beat(got, expected_beat(midpoint_bytes, 0x2, 0x31, 0, false), "16-QAM on a midpoint" + name);
+    check_equal(stats.babai_symbol[1], -1, "Babai takes the lower symbol on a midpoint" + name);
+    check_equal(stats.partial[1], 4u, "D_1 on a midpoint" + name);
+    check_equal(stats.list_size[0], 2, "list at depth 1" + name);
+    check_equal(final_metric_of(stats, 1, -1), 6u, "path (+1, -1)" + name);
+    check_equal(final_metric_of(stats, 1, 1), 6u, "path (+1, +1)" + name);
+
+    const int16_t near[8] = {3, 1};
+    got = detect(Build::large(), qam, near, 0x31, false, kDefaultAlpha, &stats);
+    int8_t near_bytes[32] = {127, 1, 127, 127};
+    check_beat(got, expected_beat(near_bytes, 0x0, 0x31, 0, false), "16-QAM near a midpoint" + name);
+    check_equal(stats.babai_metric, 5u, "C near a midpoint" + name);
+    check_equal(final_metric_of(stats, 1, -1), 6u, "path (+1, -1) near a midpoint" + name);
+
+    // QPSK at b = 1: +1 (e = -15, 3) before -1 (e = 17, 4)
+    ContextFields qpsk = make_context(0x32, 1, 2, 1);
+    qpsk.r[0][0] = static_cast<int16_t>(diagonal);
+    qpsk.r[1][1] = static_cast<int16_t>(diagonal);
+    const int16_t ones[8] = {1, 1};
+    got = detect(Build::large(), qpsk, ones, 0x32, false, kDefaultAlpha, &stats);
+    int8_t qpsk_bytes[32] = {1, 127};
+    check_beat(got, expected_beat(qpsk_bytes, 0x0, 0x32, 0, false), "QPSK near zero" + name);
+    check_equal(final_metric_of(stats, -1, 1), 7u, "QPSK path (-1, +1)" + name);
+  }
+}
+
+void test_wide_residuals() {
+  // 16-QAM row 0 with row 1 at R = 16, b = 16, so row 1 adds 0 (+1), 16 (-1, +3) or 64 (-3)
+  struct Case {
+    int16_t diagonal;
+    int16_t z;
+    uint32_t minus3;
+    uint32_t plus1;
+  };
+  const Case cases[] = {
+      {12000, -12000, 9000000, 9000000},   {12000, -11999, 9000750, 8999250},
+      {16000, -16000, 16000000, 16000000}, {16000, -15999, 16001000, 15999000},
+      {16383, -16383, 16775168, 16775168}, {16383, -16382, 16776192, 16774144},
+      {16383, -16384, 16774144, 16776192},
+  };
+  for (const Case& wide : cases) {
+    std::string name = " R_jj=" + std::to_string(wide.diagonal) + " b=" + std::to_string(wide.z);
+    ContextFields context = make_context(0x41, 1, 16, 2);
+    context.r[0][0] = wide.diagonal;
+    context.r[1][1] = 16;
+    const int16_t z[8] = {wide.z, 16};
+    Stats stats;
+    detect(Build::large(), context, z, 0x41, false, kDefaultAlpha, &stats);
+    check_equal(stats.final_count, 16, "all 16 paths kept" + name);
+    check_equal(final_metric_of(stats, -1, 1), 0u, "point -1" + name);
+    check_equal(final_metric_of(stats, -3, 1), wide.minus3, "child -3" + name);
+    check_equal(final_metric_of(stats, 1, 1), wide.plus1, "child +1" + name);
+    check_equal(final_metric_of(stats, -3, -3), std::min<uint32_t>(kMetricMax, wide.minus3 + 64), "child -3 under -3" + name);
+    check_equal(final_metric_of(stats, 3, 1), kMetricMax, "child +3 saturates" + name);
+    check_equal(child_metric(0, wide.z, wide.diagonal, -3), wide.minus3, "child_metric -3" + name);
+  }
+
+  // On the point: +1 and -3 both at 9000000, so bits 0 and 2 have 9000000 / 2^17, about 69
+  ContextFields context = make_context(0x42, 1, 16, 2);
+  context.r[0][0] = 12000;
+  context.r[1][1] = 16;
+  context.shift = 17;
+  const int16_t z[8] = {-12000, 16};
+  int8_t bytes[32] = {-69, 1, 69, 1};
+  check_beat(detect(Build::large(), context, z, 0x42, false, kDefaultAlpha), expected_beat(bytes, 0x1, 0x42, 0, false),
+             "16-QAM R_jj=12000 on point -1");
+
+  // K = 2 on the point keeps -1, then -3 before +1 on the tie at 9000000
+  ContextFields single = make_context(0x43, 1, 2, 2);
+  single.r[0][0] = 12000;
+  single.r[1][1] = 16;
+  const int16_t point[8] = {-12000, 16};
+  Stats stats;
+  detect(Build::large(), single, point, 0x43, false, kDefaultAlpha, &stats);
+  check(stats.final_symbol[0][0] == -1 && stats.final_symbol[0][1] == 1, "K=2 first path (-1, +1)");
+  check(stats.final_symbol[1][0] == -1 && stats.final_symbol[1][1] == -1, "K=2 second path (-1, -1)");
+}
+
+void test_sum_of_floors() {
+  // 64-QAM R = 100, b = -97: lower side e = 3, 203, 403, 603 gives 0, 643, 2537, 5681, upper side
+  // e = -197, -397, -597, -797 gives 606, 2462, 5568, 9925
+  const int symbols[8] = {-1, -3, -5, -7, 1, 3, 5, 7};
+  const uint32_t metrics[8] = {0, 643, 2537, 5681, 606, 2462, 5568, 9925};
+  for (int index = 0; index < 8; ++index) {
+    check_equal(child_metric(0, -97, 100, symbols[index]), metrics[index], "64-QAM R=100 b=-97 child " + std::to_string(symbols[index]));
+    check_equal(child_metric(1000, -97, 100, symbols[index]), metrics[index] + 1000, "the same under a parent at 1000");
+  }
+
+  ContextFields context = make_context(0x51, 1, 16, 3);
+  context.r[0][0] = 100;
+  context.r[1][1] = 16;
+  const int16_t z[8] = {-97, 16};
+  Stats stats;
+  detect(Build::large(), context, z, 0x51, false, kDefaultAlpha, &stats);
+  // row 1 at b = 16 adds 0 (+1), 16 (-1, +3), 64 (-3, +5), 144 (-5, +7), 256 (-7)
+  const uint32_t list[16] = {0, 16, 16, 64, 64, 144, 144, 256, 606, 622, 622, 643, 659, 659, 670, 670};
+  bool same = stats.final_count == 16;
+  for (int rank = 0; rank < 16 && same; ++rank) same = stats.final_metric[rank] == list[rank];
+  check(same, "64-QAM R=100 b=-97 final list");
+  check_equal(final_metric_of(stats, -3, 1), 643u, "second lower child in the list");
+
+  // with b = -97 on both rows and K = 16, the third lower child of the best parent is 2537
+  context.r[1][1] = 100;
+  const int16_t both[8] = {-97, -97};
+  detect(Build::large(), context, both, 0x51, false, kDefaultAlpha, &stats);
+  check_equal(final_metric_of(stats, -5, -1), 2537u, "third lower child under the best parent");
+  check_equal(final_metric_of(stats, -3, -3), 1286u, "second lower child under the second lower parent");
+}
+
+void test_babai_saturated() {
+  // Row 3 is on the midpoint at 0 and takes -1. Row 2 then has b = 65534 and saturates at +3.
+  // Rows 1 and 0 are on midpoints (32 and -32) and still take the lower symbol.
+  ContextFields context = make_context(0x61, 2, 16, 2);
+  for (int row = 0; row < 4; ++row) context.r[row][row] = 16;
+  context.r[2][3] = 32767;
+  const int16_t z[8] = {-32, 32, 32767, 0};
+  Stats stats;
+  detect(Build::large(), context, z, 0x61, false, kDefaultAlpha, &stats);
+  const int want[4] = {-3, 1, 3, -1};
+  bool same = true;
+  for (int row = 0; row < 4; ++row) same = same && stats.babai_symbol[row] == want[row];
+  check(same, "Babai midpoints go to the lower symbol on a saturated path");
+  check_equal(stats.partial[1], 4u, "D_1 before saturation");
+  check_equal(stats.partial[2], kMetricMax, "D_2 saturated");
+  check_equal(stats.babai_metric, kMetricMax, "C saturated");
 }
 
 // exact ties
@@ -359,7 +553,7 @@ void test_fallback() {
   check((got.user & tuser::kFallback) != 0, "prune 1 takes the register alphas");
 }
 
-// exhaustive search on the grid
+// exhaustive search by the metric rule
 
 struct Exhaustive {
   uint32_t metric[256][8];
@@ -385,10 +579,9 @@ void check_against_exhaustive(const Build& build, const ContextFields& context, 
     for (int row = 0; row < rows; ++row) {
       long long b = z[row];
       for (int column = row + 1; column < rows; ++column) b -= static_cast<long long>(context.r[row][column]) * symbol[column];
-      long long bg = static_cast<long long>(std::floor(b / 8.0));
-      long long rg = std::min(4095LL, std::max(1LL, static_cast<long long>(std::floor((context.r[row][row] + 4) / 8.0))));
-      long long error = bg - rg * symbol[row];
-      total += error * error;
+      long long diagonal = std::max<long long>(16, context.r[row][row]);
+      long long error = b - diagonal * symbol[row];
+      total += error * error / 64;
     }
     paths.push_back(symbol);
     metrics.push_back(static_cast<uint32_t>(std::min<long long>(total, kMetricMax)));
@@ -479,7 +672,7 @@ void test_exhaustive() {
   check(compared > 1500, "exhaustive comparisons made: " + std::to_string(compared));
 }
 
-// double precision against the grid
+// double precision against the exact residual metrics
 
 void test_double() {
   std::mt19937 random(777);
@@ -547,11 +740,9 @@ void test_double() {
     std::string name = std::to_string(shape.layers) + " layers, m=" + std::to_string(shape.mod) + ", K=" + std::to_string(shape.k);
     char text[64];
     std::snprintf(text, sizeof text, "%.1f dB over %d LLRs", nmse, entries);
-    std::printf("double against grid, %s: NMSE %s, hard decisions %d of %d\n", name.c_str(), text, hard_agree, vectors);
-    // at 256-QAM the diagonal's truncation to the grid dominates, about -30 dB at half-range diagonals
-    double bound = shape.mod == 4 ? -28 : -35;
-    check(entries > 1000 && nmse < bound, "double against grid NMSE " + name + ": " + text);
-    check(hard_agree >= vectors * 98 / 100, "double against grid hard decisions " + name + ": " +
+    std::printf("double against exact, %s: NMSE %s, hard decisions %d of %d\n", name.c_str(), text, hard_agree, vectors);
+    check(entries > 1000 && nmse < -35, "double against exact NMSE " + name + ": " + text);
+    check(hard_agree >= vectors * 98 / 100, "double against exact hard decisions " + name + ": " +
                                                 std::to_string(hard_agree) + " of " + std::to_string(vectors));
   }
 
@@ -648,9 +839,21 @@ void test_binding() {
   {
     Model model(build);
     model.vector_beat(kVector, 2, true);
-    check(!model.pop(&beat), "vector before any context waits");
-    send_context(model, build, second);
-    check(model.pop(&beat) && beat == detect(build, second, kVector, 2, true, kDefaultAlpha), "waiting vector binds");
+    check_equal(model.violations().size(), size_t{1}, "vector before any context is flagged");
+  }
+
+  {
+    Model model(build);
+    std::vector<uint64_t> beats = encode_context(build, second);
+    model.context_beat(beats[0], false);
+    model.vector_beat(kVector, 2, false);
+    check(model.slot_state(0) == Model::SlotState::kLoading, "binding leaves a loading slot loading");
+    check_equal(model.pending_vectors(), 1, "vector bound to a loading slot");
+    check(!model.pop(&beat), "no beat before the packet ends");
+    for (size_t index = 1; index < beats.size(); ++index) model.context_beat(beats[index], index + 1 == beats.size());
+    check(model.slot_state(0) == Model::SlotState::kOpen, "slot opens at the end of its packet");
+    check(model.pop(&beat) && beat == detect(build, second, kVector, 2, false, kDefaultAlpha), "vector bound while loading");
+    check(model.violations().empty(), "binding to a loading slot is legal");
   }
 
   {
@@ -680,10 +883,41 @@ void test_binding() {
     std::vector<uint64_t> beats = encode_context(build, second);
     model.context_beat(beats[0], false);
     model.vector_beat(kVector, 2, true);
-    check(!model.pop(&beat), "vector waits while the match is loading");
+    check(!model.pop(&beat), "beat of a loading match waits for its packet");
     check(model.slot_state(0) == Model::SlotState::kFree, "older slot closed as stale at once");
+    check(model.slot_state(1) == Model::SlotState::kClosed, "TLAST closes a loading slot");
+    check_equal(model.err_bits(), 0x4u, "stale bit from a loading match");
+    model.vector_beat(kVector, 2, false);
+    check_equal(model.violations().size(), size_t{1}, "vector with every allocated slot closed is flagged");
     for (size_t index = 1; index < beats.size(); ++index) model.context_beat(beats[index], index + 1 == beats.size());
-    check(model.pop(&beat) && beat == detect(build, second, kVector, 2, true, kDefaultAlpha), "vector binds once the match opens");
+    check(model.pop(&beat) && beat == detect(build, second, kVector, 2, true, kDefaultAlpha), "vector bound to the loading match");
+    check_equal(model.free_slots(), 8, "closed slot freed at the end of its packet");
+  }
+
+  {
+    Model model(build);
+    send_context(model, build, first);
+    model.vector_beat(kVector, 2, false);
+    check(model.pop(&beat) && beat == error_beat(2, false), "unmatched vector leaves at once");
+    send_context(model, build, second);
+    model.vector_beat(kVector, 2, true);
+    check(model.pop(&beat) && beat == detect(build, second, kVector, 2, true, kDefaultAlpha), "later vector binds to the new context");
+    check_equal(model.err_bits(), 0xCu, "unmatched, then stale");
+    check(model.violations().empty(), "a later context is legal");
+  }
+
+  {
+    Model model(build);
+    ContextFields poisoned = second;
+    poisoned.clip = 0;
+    std::vector<uint64_t> beats = encode_context(build, poisoned);
+    model.context_beat(beats[0], false);
+    model.vector_beat(kVector, 2, true);
+    check_equal(model.err_bits(), 0x0u, "header fault not known while loading");
+    for (size_t index = 1; index < beats.size(); ++index) model.context_beat(beats[index], index + 1 == beats.size());
+    check(model.pop(&beat) && beat == error_beat(2, true), "vector bound while loading to a poisoned slot");
+    check_equal(model.err_bits(), 0x1u, "header bit at the end of the packet");
+    check_equal(model.free_slots(), 8, "poisoned slot freed");
   }
 
   {
@@ -896,8 +1130,8 @@ void test_reset_and_enable() {
   check_equal(model.apb_read(0x00C, nullptr), 0x00004008u, "reset restores STATUS");
 
   send_context(model, build, context);
-  model.vector_beat(kVector, context.tag, true);
-  check(model.pop(&beat) && beat == detect(build, context, kVector, context.tag, true, kDefaultAlpha), "traffic after reset");
+  model.vector_beat(kVector, context.tag, false);
+  check(model.pop(&beat) && beat == detect(build, context, kVector, context.tag, false, kDefaultAlpha), "traffic after reset");
 
   model.apb_write(0x008, 0, 0x1, nullptr);
   model.vector_beat(kVector, context.tag, true);
@@ -913,6 +1147,10 @@ int main() {
   test_hand_qpsk();
   test_saturation();
   test_ties();
+  test_raised_diagonal();
+  test_wide_residuals();
+  test_sum_of_floors();
+  test_babai_saturated();
   test_fallback();
   test_exhaustive();
   test_double();

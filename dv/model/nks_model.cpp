@@ -31,17 +31,6 @@ enum ErrorBit : uint32_t {
   kErrUnmatched = 1u << 3,
 };
 
-int64_t floor_div8(int64_t value) { return value >= 0 ? value / 8 : -((-value + 7) / 8); }
-
-uint32_t saturating_add(uint32_t metric, uint64_t square) {
-  uint64_t sum = static_cast<uint64_t>(metric) + square;
-  return sum >= kMetricMax ? kMetricMax : static_cast<uint32_t>(sum);
-}
-
-int64_t grid_diagonal(int16_t diagonal) {
-  return std::min<int64_t>(4095, std::max<int64_t>(1, floor_div8(int64_t(diagonal) + 4)));
-}
-
 int points(int m) { return 1 << m; }
 
 int symbol_of(int m, int index) { return 2 * index - points(m) + 1; }
@@ -93,6 +82,63 @@ uint32_t Build::build_register() const {
   return static_cast<uint32_t>(layers) | static_cast<uint32_t>(levels) << 4 |
          static_cast<uint32_t>(k_max) << 8 | static_cast<uint32_t>(engines) << 16 |
          static_cast<uint32_t>(kSlots) << 20 | static_cast<uint32_t>(kCredits) << 24;
+}
+
+int64_t raised_diagonal(int16_t diagonal) { return std::max<int64_t>(kDiagonalMin, diagonal); }
+
+uint32_t child_metric(uint32_t parent, int64_t b, int64_t diagonal, int symbol) {
+  int64_t residual = b - diagonal * symbol;
+  uint64_t square = static_cast<uint64_t>(residual * residual);
+  uint64_t sum = static_cast<uint64_t>(parent) + (square >> kMetricShift);
+  return sum >= kMetricMax ? kMetricMax : static_cast<uint32_t>(sum);
+}
+
+const char* floor_name(Floor floor) {
+  switch (floor) {
+    case Floor::kNone:
+      return "none";
+    case Floor::kPartial:
+      return "partial";
+    case Floor::kEighth:
+      return "eighth";
+    case Floor::kQuarter:
+      return "quarter";
+    case Floor::kHalf:
+      return "half";
+    case Floor::kCoefficient:
+      return "coefficient";
+  }
+  return "unknown";
+}
+
+bool parse_floor(const std::string& text, Floor* floor) {
+  for (Floor candidate : {Floor::kNone, Floor::kPartial, Floor::kEighth, Floor::kQuarter, Floor::kHalf,
+                          Floor::kCoefficient}) {
+    if (text == floor_name(candidate)) {
+      *floor = candidate;
+      return true;
+    }
+  }
+  return false;
+}
+
+uint32_t threshold_floor(Floor floor, int coefficient, uint32_t partial, uint32_t total) {
+  uint64_t gap = total > partial ? total - partial : 0;
+  switch (floor) {
+    case Floor::kNone:
+      return 0;
+    case Floor::kPartial:
+      return partial;
+    case Floor::kEighth:
+      return static_cast<uint32_t>(partial + (gap >> 3));
+    case Floor::kQuarter:
+      return static_cast<uint32_t>(partial + (gap >> 2));
+    case Floor::kHalf:
+      return static_cast<uint32_t>(partial + (gap >> 1));
+    case Floor::kCoefficient:
+      return static_cast<uint32_t>(std::min<uint64_t>(kMetricMax, partial + ((coefficient * gap) >> 6)));
+  }
+  return partial;
 }
 
 uint32_t label(int m, int symbol) {
@@ -219,7 +265,7 @@ int threshold_coefficient(int alpha, int depth, int layers) {
 }
 
 void thresholds(const ContextFields& context, const uint32_t alpha_regs[2], const uint32_t partial[9],
-                uint32_t threshold[9], bool floor) {
+                uint32_t threshold[9], Floor floor) {
   int depths = 2 * context.layers;
   uint32_t total = partial[depths];
   for (int depth = 0; depth <= 8; ++depth) threshold[depth] = kMetricMax;
@@ -228,13 +274,13 @@ void thresholds(const ContextFields& context, const uint32_t alpha_regs[2], cons
   for (int depth = 1; depth <= depths; ++depth) {
     int coefficient = threshold_coefficient(alpha_of(context, alpha_regs, depth), depth, context.layers);
     uint64_t scaled = static_cast<uint64_t>(coefficient) * total / 64;
-    uint64_t value = floor ? std::max<uint64_t>(partial[depth], scaled) : scaled;
+    uint64_t value = std::max<uint64_t>(threshold_floor(floor, coefficient, partial[depth], total), scaled);
     threshold[depth] = static_cast<uint32_t>(std::min<uint64_t>(kMetricMax, value));
   }
 }
 
 OutBeat detect(const Build& build, const ContextFields& context, const int16_t z[8], uint8_t tag,
-               bool last, const uint32_t alpha_regs[2], Stats* stats, bool floor) {
+               bool last, const uint32_t alpha_regs[2], Stats* stats, Floor floor) {
   (void)build;
   const int depths = 2 * context.layers;
   Stats local = {};
@@ -245,20 +291,22 @@ OutBeat detect(const Build& build, const ContextFields& context, const int16_t z
   for (int depth = 1; depth <= depths; ++depth) {
     int row = depths - depth;
     int m = modulation_of_row(context, row);
-    int64_t bg = floor_div8(cancelled(context, z, babai.symbol, row));
-    int64_t rg = grid_diagonal(context.r[row][row]);
+    int64_t b = cancelled(context, z, babai.symbol, row);
+    int64_t diagonal = raised_diagonal(context.r[row][row]);
+
+    // nearest point, a midpoint goes to the lower symbol
     int best = 0;
     int64_t best_error = -1;
     for (int index = 0; index < points(m); ++index) {
       int symbol = symbol_of(m, index);
-      int64_t error = std::llabs(bg - rg * symbol);
+      int64_t error = std::llabs(b - diagonal * symbol);
       if (best_error < 0 || error < best_error) {
         best_error = error;
         best = symbol;
       }
     }
     babai.symbol[row] = best;
-    partial[depth] = saturating_add(partial[depth - 1], static_cast<uint64_t>(best_error * best_error));
+    partial[depth] = child_metric(partial[depth - 1], b, diagonal, best);
   }
   babai.metric = partial[depths];
 
@@ -270,20 +318,19 @@ OutBeat detect(const Build& build, const ContextFields& context, const int16_t z
   for (int depth = 1; depth <= depths; ++depth) {
     int row = depths - depth;
     int m = modulation_of_row(context, row);
-    int64_t rg = grid_diagonal(context.r[row][row]);
+    int64_t diagonal = raised_diagonal(context.r[row][row]);
 
     std::vector<Child> children;
     for (int rank = 0; rank < static_cast<int>(list.size()); ++rank) {
       const Path& parent = list[rank];
-      int64_t bg = floor_div8(cancelled(context, z, parent.symbol, row));
+      int64_t b = cancelled(context, z, parent.symbol, row);
       ++local.expansions;
       for (int index = 0; index < points(m); ++index) {
         int symbol = symbol_of(m, index);
-        int64_t error = bg - rg * symbol;
         Child child;
         child.path = parent;
         child.path.symbol[row] = symbol;
-        child.path.metric = saturating_add(parent.metric, static_cast<uint64_t>(error * error));
+        child.path.metric = child_metric(parent.metric, b, diagonal, symbol);
         child.parent = rank;
         child.symbol = symbol;
         ++local.children;
@@ -353,12 +400,20 @@ OutBeat detect(const Build& build, const ContextFields& context, const int16_t z
   local.saturated = saturated;
   local.babai_metric = babai.metric;
   local.hard_metric = hard.metric;
+  std::copy(babai.symbol, babai.symbol + 8, local.babai_symbol);
+  std::copy(partial, partial + 9, local.partial);
+  std::copy(threshold, threshold + 9, local.threshold);
+  local.final_count = static_cast<int>(list.size());
+  for (int rank = 0; rank < local.final_count && rank < 16; ++rank) {
+    local.final_metric[rank] = list[rank].metric;
+    std::copy(list[rank].symbol, list[rank].symbol + 8, local.final_symbol[rank]);
+  }
   if (stats) *stats = local;
   return beat;
 }
 
 SoftResult detect_double(const Build& build, const ContextFields& context, const double z[8],
-                         bool pruning, const uint32_t alpha_regs[2]) {
+                         bool pruning, const uint32_t alpha_regs[2], Floor floor) {
   (void)build;
   struct RealPath {
     int symbol[8];
@@ -399,8 +454,30 @@ SoftResult detect_double(const Build& build, const ContextFields& context, const
   for (int depth = 0; depth <= 8; ++depth) threshold[depth] = INFINITY;
   if (pruning && (context.prune == 1 || context.prune == 2)) {
     for (int depth = 1; depth <= depths; ++depth) {
-      double alpha = alpha_of(context, alpha_regs, depth) / 64.0;
-      threshold[depth] = std::max(partial[depth], alpha * depth / depths * babai.metric);
+      int alpha = alpha_of(context, alpha_regs, depth);
+      double coefficient = alpha / 64.0 * depth / depths;
+      double gap = babai.metric - partial[depth];
+      double lower = 0;
+      switch (floor) {
+        case Floor::kNone:
+          break;
+        case Floor::kPartial:
+          lower = partial[depth];
+          break;
+        case Floor::kEighth:
+          lower = partial[depth] + gap / 8;
+          break;
+        case Floor::kQuarter:
+          lower = partial[depth] + gap / 4;
+          break;
+        case Floor::kHalf:
+          lower = partial[depth] + gap / 2;
+          break;
+        case Floor::kCoefficient:
+          lower = partial[depth] + coefficient * gap;
+          break;
+      }
+      threshold[depth] = std::max(lower, coefficient * babai.metric);
     }
   }
 
@@ -475,7 +552,6 @@ void Model::reset() {
   current_slot_ = -1;
   discarding_ = false;
   age_.clear();
-  input_.clear();
   output_.clear();
   ctrl_ = 1;
   err_ = 0;
@@ -488,6 +564,12 @@ void Model::reset() {
 int Model::free_slots() const {
   int count = 0;
   for (const Slot& slot : slots_) count += slot.state == SlotState::kFree;
+  return count;
+}
+
+int Model::pending_vectors() const {
+  int count = 0;
+  for (const Expected& vector : output_) count += vector.slot >= 0;
   return count;
 }
 
@@ -505,8 +587,9 @@ uint32_t Model::apb_read(uint32_t addr, bool* slverr) {
       data = ctrl_;
       break;
     case kRegStatus: {
-      int credits = kCredits - static_cast<int>(output_.size());
-      bool busy = !input_.empty() || !output_.empty();
+      // vectors of a loading slot are not admitted yet, so they hold no credit
+      int credits = kCredits - outstanding() + pending_vectors();
+      bool busy = !output_.empty();
       data = static_cast<uint32_t>(free_slots()) | static_cast<uint32_t>(credits) << 8 |
              static_cast<uint32_t>(busy) << 16;
       break;
@@ -577,6 +660,9 @@ void Model::context_beat(uint64_t data, bool last) {
       violations_.push_back("context header accepted while slot " + std::to_string(next_slot_) +
                             " is not free");
       age_.erase(std::remove(age_.begin(), age_.end(), next_slot_), age_.end());
+      for (Expected& vector : output_) {
+        if (vector.slot == next_slot_) resolve(&vector);
+      }
     }
     next = Slot{};
     next.state = SlotState::kLoading;
@@ -598,101 +684,97 @@ void Model::context_beat(uint64_t data, bool last) {
   if (last && slot.beats < expected) {
     err_ |= kErrFraming;
     slot.poisoned = true;
-    finish_packet(slot);
+    finish_packet(current_slot_);
   } else if (slot.beats == expected) {
     if (!last) {
       err_ |= kErrFraming;
       slot.poisoned = true;
       discarding_ = true;
     }
-    finish_packet(slot);
+    finish_packet(current_slot_);
   }
 }
 
-void Model::finish_packet(Slot& slot) {
+void Model::finish_packet(int slot_index) {
+  Slot& slot = slots_[slot_index];
   std::vector<uint64_t> beats(slot.words, slot.words + slot.beats);
   slot.fields = decode_context(build_, beats);
   if (header_fault(build_, slot.fields)) {
     err_ |= kErrHeader;
     slot.poisoned = true;
   }
-  slot.state = SlotState::kOpen;
+  // a slot closed while loading stays closed
+  if (slot.state == SlotState::kLoading) slot.state = SlotState::kOpen;
   slot.ended = true;
   current_slot_ = -1;
-  bind_pending();
+
+  for (Expected& vector : output_) {
+    if (vector.slot == slot_index) resolve(&vector);
+  }
+  release_closed();
 }
 
 void Model::vector_beat(const int16_t z[8], uint8_t tag, bool last) {
   if (!enabled()) violations_.push_back("vector beat accepted while disabled");
-  if (input_.size() >= 2) violations_.push_back("vector accepted with two undecided vectors buffered");
 
-  Pending vector;
+  Expected vector = {};
   std::copy(z, z + 8, vector.z);
   vector.tag = tag;
   vector.last = last;
-  input_.push_back(vector);
-  bind_pending();
+  bind(&vector);
+  output_.push_back(vector);
+  release_closed();
 }
 
-int Model::oldest_open_slot() const {
+// binding rules on the slot states before this handshake
+void Model::bind(Expected* vector) {
+  vector->slot = -1;
+
+  bool bindable = false;
   for (int slot : age_) {
-    if (slots_[slot].state != SlotState::kClosed && slots_[slot].state != SlotState::kFree) return slot;
+    SlotState state = slots_[slot].state;
+    bindable = bindable || state == SlotState::kLoading || state == SlotState::kOpen;
   }
-  return -1;
-}
+  if (!bindable) violations_.push_back("vector accepted while no slot is loading or open");
 
-void Model::bind_pending() {
-  while (!input_.empty()) {
-    const Pending& vector = input_.front();
-
-    int oldest = oldest_open_slot();
-    if (oldest < 0 || slots_[oldest].state == SlotState::kLoading) return;
-
-    if (slots_[oldest].fields.tag == vector.tag) {
-      emit(vector, oldest);
-      if (vector.last) slots_[oldest].state = SlotState::kClosed;
-      input_.pop_front();
-      release_closed();
-      continue;
+  int oldest = -1;
+  int match = -1;
+  for (int slot : age_) {
+    if (slots_[slot].state == SlotState::kClosed) continue;
+    if (oldest < 0) oldest = slot;
+    if (slots_[slot].fields.tag == vector->tag) {
+      match = slot;
+      break;
     }
+  }
 
-    int younger = -1;
-    bool past_oldest = false;
-    for (int slot : age_) {
-      if (slot == oldest) {
-        past_oldest = true;
-        continue;
-      }
-      if (!past_oldest || slots_[slot].state == SlotState::kClosed) continue;
-      if (slots_[slot].fields.tag == vector.tag) {
-        younger = slot;
-        break;
-      }
-    }
-
-    if (younger >= 0) {
-      for (int slot : age_) {
-        if (slot == younger) break;
-        if (slots_[slot].state != SlotState::kClosed) slots_[slot].state = SlotState::kClosed;
-      }
-      err_ |= kErrStale;
-      release_closed();
-      continue;
-    }
-
+  if (match < 0) {
     err_ |= kErrUnmatched;
-    output_.push_back(error_beat(vector.tag, vector.last));
-    input_.pop_front();
-  }
-}
-
-void Model::emit(const Pending& vector, int slot_index) {
-  const Slot& slot = slots_[slot_index];
-  if (slot.poisoned) {
-    output_.push_back(error_beat(vector.tag, vector.last));
+    vector->beat = error_beat(vector->tag, vector->last);
     return;
   }
-  output_.push_back(detect(build_, slot.fields, vector.z, vector.tag, vector.last, slot.alpha_regs, &stats_));
+
+  if (match != oldest) {
+    for (int slot : age_) {
+      if (slot == match) break;
+      slots_[slot].state = SlotState::kClosed;
+    }
+    err_ |= kErrStale;
+  }
+
+  vector->slot = match;
+  if (vector->last) slots_[match].state = SlotState::kClosed;
+  if (slots_[match].ended) resolve(vector);
+}
+
+void Model::resolve(Expected* vector) {
+  const Slot& slot = slots_[vector->slot];
+  if (slot.poisoned) {
+    vector->beat = error_beat(vector->tag, vector->last);
+  } else {
+    vector->beat = detect(build_, slot.fields, vector->z, vector->tag, vector->last, slot.alpha_regs, &stats_);
+  }
+  vector->slot = -1;
 }
 
 void Model::release_closed() {
@@ -708,8 +790,8 @@ void Model::release_closed() {
 }
 
 bool Model::pop(OutBeat* out) {
-  if (output_.empty()) return false;
-  if (out) *out = output_.front();
+  if (output_.empty() || output_.front().slot >= 0) return false;
+  if (out) *out = output_.front().beat;
   output_.pop_front();
   return true;
 }

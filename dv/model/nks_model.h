@@ -8,6 +8,8 @@
 namespace nks {
 
 constexpr uint32_t kMetricMax = (1u << 24) - 1;
+constexpr int kMetricShift = 6;
+constexpr int kDiagonalMin = 16;
 constexpr int kSlots = 8;
 constexpr int kCredits = 64;
 
@@ -79,7 +81,26 @@ struct Stats {
   bool saturated;
   uint32_t babai_metric;
   uint32_t hard_metric;
+  int babai_symbol[8];     // by row
+  uint32_t partial[9];     // D_i by active depth, D_0 = 0
+  uint32_t threshold[9];   // by active depth, METRIC_MAX with pruning off
+  int final_count;         // final list
+  uint32_t final_metric[16];
+  int final_symbol[16][8];
 };
+
+// Threshold floor F_i, all from the Babai path. kPartial is F_i = D_i and kNone is the literal
+// rule. The others add a share of C - D_i: 1/8, 1/4, 1/2, or coef_i / 64.
+enum class Floor { kNone, kPartial, kEighth, kQuarter, kHalf, kCoefficient };
+constexpr Floor kBlockFloor = Floor::kPartial;
+const char* floor_name(Floor floor);
+bool parse_floor(const std::string& text, Floor* floor);
+uint32_t threshold_floor(Floor floor, int coefficient, uint32_t partial, uint32_t total);
+
+// active diagonal as the metrics use it, raised to kDiagonalMin
+int64_t raised_diagonal(int16_t diagonal);
+// min(METRIC_MAX, parent + floor(e^2 / 64)) with e = b - diagonal * symbol, diagonal already raised
+uint32_t child_metric(uint32_t parent, int64_t b, int64_t diagonal, int symbol);
 
 // one real dimension, m bits: label of symbol s, first bit most significant
 uint32_t label(int m, int symbol);
@@ -89,18 +110,18 @@ int threshold_fraction(int depth, int layers);
 int threshold_coefficient(int alpha, int depth, int layers);
 // thresholds per active depth (1-based index), METRIC_MAX when pruning is off
 void thresholds(const ContextFields& context, const uint32_t alpha_regs[2], const uint32_t partial[9],
-                uint32_t threshold[9], bool floor = true);
+                uint32_t threshold[9], Floor floor = kBlockFloor);
 
 // bit-exact detection of one vector against a decoded, fault-free context
-// floor = false leaves out the threshold floor at D_i. The block always has the floor, so this is
-// only for measuring what the floor saves.
+// Any floor other than kBlockFloor is a study setting that the block does not have.
 OutBeat detect(const Build& build, const ContextFields& context, const int16_t z[8], uint8_t tag,
-               bool last, const uint32_t alpha_regs[2], Stats* stats = nullptr, bool floor = true);
+               bool last, const uint32_t alpha_regs[2], Stats* stats = nullptr, Floor floor = kBlockFloor);
 
-// Real-valued max-log K-best with the same K and candidate rules, without grid, saturation or
-// clip. Metrics are on the scale of the grid, ((b - R_jj s) / 8)^2, so an LLR is
-// (Mo - Mh) * nvr / 2^shift and compares with detect() directly. Bits with no counter-hypothesis
-// are marked in no_counter and carry +-clip. Unused entries are 0.
+// Real-valued max-log K-best with the same K and candidate rules, on the true diagonal, without
+// the raised diagonal, quantized squares, saturation or clip. Metrics are in the block's unit,
+// ((b - R_jj s) / 8)^2, so an LLR is (Mo - Mh) * nvr / 2^shift and compares with detect()
+// directly. Bits with no counter-hypothesis are marked in no_counter and carry +-clip. Unused
+// entries are 0.
 struct SoftResult {
   double llr[32];
   uint32_t hard;
@@ -109,25 +130,22 @@ struct SoftResult {
 };
 
 SoftResult detect_double(const Build& build, const ContextFields& context, const double z[8],
-                         bool pruning = false, const uint32_t alpha_regs[2] = nullptr);
+                         bool pruning = false, const uint32_t alpha_regs[2] = nullptr,
+                         Floor floor = kBlockFloor);
 
 // Whole-block model, driven by the handshakes seen at the ports.
 //
-// Feed every transfer in the order of the clock edges at which it happens. At one edge, feed
-// stream handshakes before the APB access, because a context takes its prune-1 alphas before a
-// write completing at that edge, and enable takes effect from the next cycle.
+// Feed every transfer in the order of the clock edges at which it happens. At one edge, feed the
+// vector handshake first, then the context beat, then the APB access. A vector binds on the slot
+// states at the start of its handshake cycle, so it must not see a context beat of the same edge,
+// and a context takes its prune-1 alphas before a write completing at that edge.
 //
-// The model binds a vector as soon as the handshake order decides it. Two outcomes also depend
-// on cycle timing, and the harness must keep clear of them:
-//  - An unmatched vector (rule 5) is resolved at once. The block decides when the vector is
-//    admitted, and a context header with the vector's tag accepted before then rescues it
-//    under rule 4. After sending a vector whose tag can match no allocated slot, hold the
-//    context stream until that vector's output beat has been seen.
-//  - ERR bits are set at the handshake that causes them, and a slot is freed as soon as it
-//    closes. The block does both some cycles later. Read or clear ERR and read STATUS only when
-//    the block is idle (no stream transfer for at least 256 cycles and every expected beat
-//    popped).
-// pop() returns the next expected LLR beat once its binding is decided. Call it when the LLR
+// A vector is bound as soon as it is fed, also to a slot that is still loading. Its beat is
+// computed when its slot's packet ends. ERR bits are set at the handshake that causes them, and a
+// slot is freed as soon as it is closed and its packet has ended. The block does both some cycles
+// later, so read or clear ERR and read STATUS only when the block is idle (no stream transfer for
+// at least 256 cycles and every expected beat popped).
+// pop() returns the next expected LLR beat once its slot's packet has ended. Call it when the LLR
 // beat is accepted, which also returns the credit.
 class Model {
  public:
@@ -144,12 +162,13 @@ class Model {
   uint32_t err_bits() const { return err_; }
   bool irq() const { return (err_ & irq_mask_ & 0xF) != 0; }
   bool enabled() const { return ctrl_ & 1; }
-  int pending_vectors() const { return static_cast<int>(input_.size()); }
+  // bound vectors whose slot is still loading
+  int pending_vectors() const;
   int outstanding() const { return static_cast<int>(output_.size()); }
   int free_slots() const;
   const Stats& last_stats() const { return stats_; }
 
-  // transfers the block should not have accepted (slot not free, disabled, input buffer full)
+  // transfers the block should not have accepted (slot not free, disabled, no slot to bind to)
   const std::vector<std::string>& violations() const { return violations_; }
 
   enum class SlotState { kFree, kLoading, kOpen, kClosed };
@@ -165,16 +184,17 @@ class Model {
     uint32_t alpha_regs[2] = {};
     ContextFields fields = {};
   };
-  struct Pending {
+  struct Expected {
     int16_t z[8];
     uint8_t tag;
     bool last;
+    int slot;  // -1 once the beat is known
+    OutBeat beat;
   };
 
-  void finish_packet(Slot& slot);
-  void bind_pending();
-  int oldest_open_slot() const;
-  void emit(const Pending& vector, int slot);
+  void finish_packet(int slot_index);
+  void bind(Expected* vector);
+  void resolve(Expected* vector);
   void release_closed();
 
   Build build_;
@@ -183,8 +203,7 @@ class Model {
   int current_slot_ = -1;
   bool discarding_ = false;
   std::deque<int> age_;
-  std::deque<Pending> input_;
-  std::deque<OutBeat> output_;
+  std::deque<Expected> output_;
   uint32_t ctrl_ = 1;
   uint32_t err_ = 0;
   uint32_t irq_mask_ = 0;

@@ -135,14 +135,14 @@ int prune(const nks::Build& build, const nks_tb::Scenario& scenario) {
   struct Setting {
     const char* name;
     int prune;
-    bool floor;
+    nks::Floor floor;
     long bit_errors = 0;
     long bits = 0;
     long fallbacks = 0;
     long expansions = 0;
     long children = 0;
   };
-  Setting settings[] = {{"off", 0, true}, {"on", 1, true}, {"nofloor", 1, false}};
+  Setting settings[] = {{"off", 0, nks::kBlockFloor}, {"on", 1, nks::kBlockFloor}, {"nofloor", 1, nks::Floor::kNone}};
   for (const nks_tb::VectorItem& vector : scenario.vectors) {
     nks::ContextFields fields = scenario.contexts.at(vector.context).fields;
     for (Setting& setting : settings) {
