@@ -22,23 +22,17 @@ module nks_merge_bank #(
   import nks_pkg::*;
 
   localparam int INDEX_W = (FILL > 1) ? $clog2(FILL) : 1;
-  localparam int SUM_W = SQ_W + 3;
+  localparam int SUM_W = WIDE_W + 2;
   localparam logic [RANK_W-1:0] LAST_SLOT = RANK_W'(CFG.k_max - 1);
 
   typedef logic [INDEX_W-1:0] index_t;
+  typedef nks_side_t side_t;
 
   typedef struct packed {
     logic dead;
     metric_t metric;
     logic [RANK_W-1:0] rank;
   } key_t;
-
-  typedef struct packed {
-    logic live;
-    sym_t sym;
-    metric_t metric;
-    sq_t diff;
-  } side_t;
 
   // enumeration state of one parent; in saturated order lo.live marks the
   // lower segment, lo.sym its end and hi.sym the start of the upper one
@@ -60,7 +54,7 @@ module nks_merge_bank #(
 
   typedef struct packed {
     walk_t walk;
-    sq_t   step;
+    wide_t step;
     sym_t  max_sym;
   } head_t;
 
@@ -71,51 +65,51 @@ module nks_merge_bank #(
     BANK_RETIRE
   } bank_state_e;
 
-  // saturating sums
-  function automatic metric_t clamp_metric(logic [SUM_W-1:0] sum);
-    return (sum >= SUM_W'(METRIC_MAX)) ? METRIC_MAX : sum[METRIC_W-1:0];
+  function automatic wide_t clamp_wide(logic [SUM_W-1:0] sum);
+    return (sum >= SUM_W'(WIDE_SAT)) ? WIDE_SAT : sum[WIDE_W-1:0];
   endfunction
 
-  function automatic sq_t clamp_sq(logic [SUM_W-1:0] sum);
-    return (sum >= SUM_W'(SQ_SAT)) ? SQ_SAT : sum[SQ_W-1:0];
+  // A child is saturated once its metric is METRIC_MAX, which starts 64 below
+  // WIDE_SAT, so the test is on the metric and not on the clamp.
+  function automatic logic saturated(wide_t w);
+    return wide_metric(w) == METRIC_MAX;
   endfunction
 
   // side head after a given number of hops, from the expand fields
-  function automatic side_t side_ahead(nks_side_t side, metric_t parent, sq_t step, sym_t limit,
-                                       logic upward, int unsigned hops);
+  function automatic side_t side_ahead(side_t side, wide_t step, sym_t limit, logic upward,
+                                       int unsigned hops);
     side_t ahead;
-    logic [SUM_W-1:0] sum;
+    logic [SUM_W-1:0] w;
     logic [SUM_W-1:0] diff;
     sym_t stride;
     stride = upward ? sym_t'(2) : sym_t'(-2);
-    sum = SUM_W'(parent) + SUM_W'(side.e2);
+    w = SUM_W'(side.w);
     diff = SUM_W'(side.diff);
-    ahead.live = side.live;
-    ahead.sym = side.sym;
+    ahead = side;
     if (hops >= 1) begin
-      sum = sum + SUM_W'(side.diff);
+      w = w + SUM_W'(side.diff);
       diff = diff + SUM_W'(step);
       ahead.live = ahead.live && (ahead.sym != limit);
       ahead.sym = ahead.sym + stride;
     end
     if (hops >= 2) begin
-      sum = sum + SUM_W'(side.diff) + SUM_W'(step);
+      w = w + SUM_W'(side.diff) + SUM_W'(step);
       diff = diff + SUM_W'(step);
       ahead.live = ahead.live && (ahead.sym != limit);
       ahead.sym = ahead.sym + stride;
     end
-    ahead.metric = clamp_metric(sum);
-    ahead.diff   = clamp_sq(diff);
+    ahead.w = clamp_wide(w);
+    ahead.diff = clamp_wide(diff);
     return ahead;
   endfunction
 
   // one hop along a stored side
-  function automatic side_t side_next(side_t side, sq_t step, sym_t limit, logic upward);
+  function automatic side_t side_next(side_t side, wide_t step, sym_t limit, logic upward);
     side_t next;
     next.live = side.live && (side.sym != limit);
     next.sym = upward ? side.sym + sym_t'(2) : side.sym - sym_t'(2);
-    next.metric = clamp_metric(SUM_W'(side.metric) + SUM_W'(side.diff));
-    next.diff = clamp_sq(SUM_W'(side.diff) + SUM_W'(step));
+    next.w = wide_add(side.w, side.diff);
+    next.diff = wide_add(side.diff, step);
     return next;
   endfunction
 
@@ -136,39 +130,37 @@ module nks_merge_bank #(
     return count;
   endfunction
 
-  function automatic logic pick_lower(logic lo_live, metric_t lo_metric, logic hi_live,
-                                      metric_t hi_metric);
-    return lo_live && (!hi_live || lo_metric <= hi_metric);
+  function automatic logic pick_lower(logic lo_live, wide_t lo_w, logic hi_live, wide_t hi_w);
+    return lo_live && (!hi_live || lo_w <= hi_w);
   endfunction
 
-  function automatic logic all_saturated(logic lo_live, metric_t lo_metric, logic hi_live,
-                                         metric_t hi_metric);
-    return (!lo_live || lo_metric == METRIC_MAX) && (!hi_live || hi_metric == METRIC_MAX);
+  function automatic logic all_saturated(logic lo_live, wide_t lo_w, logic hi_live, wide_t hi_w);
+    return (!lo_live || saturated(lo_w)) && (!hi_live || saturated(hi_w));
   endfunction
 
   // first child goes to the frontier, the second is precomputed and the
   // sides are left at the third
-  function automatic walk_t walk_start(logic live, metric_t parent, metric_t key, logic key_lo,
-                                       nks_side_t lo, nks_side_t hi, sq_t step, sym_t max_sym);
+  function automatic walk_t walk_start(logic live, metric_t key, logic key_lo, side_t lo, side_t hi,
+                                       wide_t step, sym_t max_sym);
     walk_t walk;
     side_t lo0, lo1, lo2, hi0, hi1, hi2;
     side_t lo_rest, hi_rest, lo_after, hi_after;
     logic   lower_second;
     count_t count;
-    lo0 = side_ahead(lo, parent, step, -max_sym, 1'b0, 0);
-    lo1 = side_ahead(lo, parent, step, -max_sym, 1'b0, 1);
-    lo2 = side_ahead(lo, parent, step, -max_sym, 1'b0, 2);
-    hi0 = side_ahead(hi, parent, step, max_sym, 1'b1, 0);
-    hi1 = side_ahead(hi, parent, step, max_sym, 1'b1, 1);
-    hi2 = side_ahead(hi, parent, step, max_sym, 1'b1, 2);
+    lo0 = side_ahead(lo, step, -max_sym, 1'b0, 0);
+    lo1 = side_ahead(lo, step, -max_sym, 1'b0, 1);
+    lo2 = side_ahead(lo, step, -max_sym, 1'b0, 2);
+    hi0 = side_ahead(hi, step, max_sym, 1'b1, 0);
+    hi1 = side_ahead(hi, step, max_sym, 1'b1, 1);
+    hi2 = side_ahead(hi, step, max_sym, 1'b1, 2);
 
-    // The second child is chosen on the unsaturated squares, in parallel with
-    // the parent sums. Where both sums saturate the symbol counter takes over,
-    // so the choice there does not matter.
+    // The second child is chosen on the unclamped sums, in parallel with the
+    // clamps. Where both clamp the symbol counter takes over, so the choice
+    // there does not matter.
     if (key_lo) begin
-      lower_second = lo1.live && (!hi0.live || SUM_W'(lo.e2) + SUM_W'(lo.diff) <= SUM_W'(hi.e2));
+      lower_second = lo1.live && (!hi0.live || SUM_W'(lo.w) + SUM_W'(lo.diff) <= SUM_W'(hi.w));
     end else begin
-      lower_second = lo0.live && (!hi1.live || SUM_W'(lo.e2) <= SUM_W'(hi.e2) + SUM_W'(hi.diff));
+      lower_second = lo0.live && (!hi1.live || SUM_W'(lo.w) <= SUM_W'(hi.w) + SUM_W'(hi.diff));
     end
 
     if (key_lo) begin
@@ -185,10 +177,10 @@ module nks_merge_bank #(
       hi_after = hi2;
     end
 
-    // Side metrics and differences are read only while the walk is neither
-    // saturated nor finished, so they are chosen on the squares alone. When
-    // both remaining heads are saturated the chosen next metric is already
-    // METRIC_MAX, so the late saturation test steers only the symbol fields.
+    // Side sums and differences are read only while the walk is neither
+    // saturated nor finished, so they are chosen on the unclamped sums alone.
+    // When both remaining heads are saturated the chosen next metric is
+    // already METRIC_MAX, so the late saturation test steers only the symbols.
     walk.sat = 1'b0;
     walk.next_live = lo_rest.live || hi_rest.live;
     walk.next_metric = METRIC_MAX;
@@ -207,8 +199,8 @@ module nks_merge_bank #(
       walk.hi.live = hi0.live;
       walk.hi.sym = hi0.sym;
     end else if (walk.next_live) begin
-      walk.next_metric = lower_second ? lo_rest.metric : hi_rest.metric;
-      if (all_saturated(lo_rest.live, lo_rest.metric, hi_rest.live, hi_rest.metric)) begin
+      walk.next_metric = wide_metric(lower_second ? lo_rest.w : hi_rest.w);
+      if (all_saturated(lo_rest.live, lo_rest.w, hi_rest.live, hi_rest.w)) begin
         walk.sat = 1'b1;
         walk.next_sym = lo_rest.live ? -max_sym : hi_rest.sym;
         walk.lo.live = lo_rest.live;
@@ -230,7 +222,7 @@ module nks_merge_bank #(
   endfunction
 
   // the precomputed child enters the frontier and the one after it is chosen
-  function automatic walk_t walk_step(walk_t walk, sq_t step, sym_t max_sym);
+  function automatic walk_t walk_step(walk_t walk, wide_t step, sym_t max_sym);
     walk_t  next;
     count_t count;
     next = walk;
@@ -245,16 +237,16 @@ module nks_merge_bank #(
       next.lo.live = count.lower;
     end else if (!walk.lo.live && !walk.hi.live) begin
       next.next_live = 1'b0;
-    end else if (all_saturated(walk.lo.live, walk.lo.metric, walk.hi.live, walk.hi.metric)) begin
+    end else if (all_saturated(walk.lo.live, walk.lo.w, walk.hi.live, walk.hi.w)) begin
       next.sat = 1'b1;
       next.next_metric = METRIC_MAX;
       next.next_sym = walk.lo.live ? -max_sym : walk.hi.sym;
-    end else if (pick_lower(walk.lo.live, walk.lo.metric, walk.hi.live, walk.hi.metric)) begin
-      next.next_metric = walk.lo.metric;
+    end else if (pick_lower(walk.lo.live, walk.lo.w, walk.hi.live, walk.hi.w)) begin
+      next.next_metric = wide_metric(walk.lo.w);
       next.next_sym = walk.lo.sym;
       next.lo = side_next(walk.lo, step, -max_sym, 1'b0);
     end else begin
-      next.next_metric = walk.hi.metric;
+      next.next_metric = wide_metric(walk.hi.w);
       next.next_sym = walk.hi.sym;
       next.hi = side_next(walk.hi, step, max_sym, 1'b1);
     end
@@ -273,7 +265,7 @@ module nks_merge_bank #(
   key_t entry_q[FILL];
   key_t entry_d[FILL];
   walk_t walk_q[FILL];
-  sq_t step_q[FILL];
+  wide_t step_q[FILL];
   sym_t max_sym_q[FILL];
   node_t payload_q[FILL];
 
@@ -291,7 +283,7 @@ module nks_merge_bank #(
   walk_t walk_head;
   walk_t walk_fill;
   walk_t walk_next;
-  sq_t step_head;
+  wide_t step_head;
   sym_t max_sym_head;
   node_t payload_head;
   key_t retire_key;
@@ -480,7 +472,6 @@ module nks_merge_bank #(
   // state file, written by parent rank
   assign walk_fill = walk_start(
       fill_kids.node.live,
-      fill_kids.node.metric,
       fill_kids.key,
       fill_kids.key_lo,
       fill_kids.lo,
@@ -550,6 +541,18 @@ module nks_merge_bank #(
   a_sorted :
   assert property (@(posedge clk) disable iff (!rst_n) retiring |-> sorted)
   else $error("frontier out of order");
+
+  a_key_grows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    retiring && !entry_q[0].dead && walk_head.next_live |->
+        walk_head.next_metric >= entry_q[0].metric)
+  else $error("next child of a parent below its last");
+
+  a_sides_clamped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    retiring |-> walk_head.lo.w <= WIDE_SAT && walk_head.lo.diff <= WIDE_SAT &&
+        walk_head.hi.w <= WIDE_SAT && walk_head.hi.diff <= WIDE_SAT && step_head <= WIDE_SAT)
+  else $error("side sum above the saturation point");
 
   a_head_grows :
   assert property (@(posedge clk) disable iff (!rst_n)

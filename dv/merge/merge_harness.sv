@@ -17,13 +17,13 @@ module merge_harness
     input  logic                           in_key_lo,
     input  logic                           lo_live,
     input  logic [              SYM_W-1:0] lo_sym,
-    input  logic [               SQ_W-1:0] lo_e2,
-    input  logic [               SQ_W-1:0] lo_diff,
+    input  logic [             WIDE_W-1:0] lo_w,
+    input  logic [             WIDE_W-1:0] lo_diff,
     input  logic                           hi_live,
     input  logic [              SYM_W-1:0] hi_sym,
-    input  logic [               SQ_W-1:0] hi_e2,
-    input  logic [               SQ_W-1:0] hi_diff,
-    input  logic [               SQ_W-1:0] in_step,
+    input  logic [             WIDE_W-1:0] hi_w,
+    input  logic [             WIDE_W-1:0] hi_diff,
+    input  logic [             WIDE_W-1:0] in_step,
     input  logic [              SYM_W-1:0] in_max_sym,
     input  logic                           tok_valid,
     input  logic                           tok_err,
@@ -62,8 +62,8 @@ module merge_harness
     kids.node.s = in_s;
     kids.key = in_key;
     kids.key_lo = in_key_lo;
-    kids.lo = '{live: lo_live, sym: lo_sym, e2: lo_e2, diff: lo_diff};
-    kids.hi = '{live: hi_live, sym: hi_sym, e2: hi_e2, diff: hi_diff};
+    kids.lo = '{live: lo_live, sym: lo_sym, w: lo_w, diff: lo_diff};
+    kids.hi = '{live: hi_live, sym: hi_sym, w: hi_w, diff: hi_diff};
     kids.step = in_step;
     kids.max_sym = in_max_sym;
 

@@ -27,23 +27,25 @@ constexpr int SYM_W = 5;
 constexpr int S_W = 23;
 constexpr int METRIC_W = 24;
 constexpr uint32_t METRIC_MAX = (1u << METRIC_W) - 1;
-constexpr uint32_t SQ_SAT = 1u << METRIC_W;
-constexpr int64_t BG_MIN = -(1 << 19);
-constexpr int64_t BG_MAX = (1 << 19) - 1;
-constexpr int RG_MAX = 4095;
+constexpr int METRIC_SHIFT = 6;
+constexpr uint32_t WIDE_SAT = 1u << (METRIC_W + METRIC_SHIFT);
+constexpr int64_t B_MIN = -(1 << (S_W - 1));
+constexpr int64_t B_MAX = (1 << (S_W - 1)) - 1;
+constexpr int64_t R_MIN = 16;
+constexpr int64_t R_MAX = 32767;
 
 struct Side {
   bool live = false;
   int sym = 0;
-  uint32_t e2 = 0;
+  uint32_t w = 0;
   uint32_t diff = 0;
 };
 
 struct Parent {
   bool live = false;
   uint32_t metric = 0;
-  int64_t bg = 0;
-  int64_t rg = 1;
+  int64_t b = 0;
+  int64_t r = R_MIN;
   int bits = 0;  // bits per real dimension, 0 for a pass-through row
   int sym[LEVELS] = {};
   int32_t s[LEVELS] = {};
@@ -76,64 +78,72 @@ struct Vector {
   std::string scenario;
 };
 
-uint32_t clamp_sq(int64_t v) { return v >= SQ_SAT ? SQ_SAT : static_cast<uint32_t>(v); }
+uint32_t clamp_wide(int64_t v) { return v >= WIDE_SAT ? WIDE_SAT : static_cast<uint32_t>(v); }
 
-uint32_t metric_add(uint32_t parent, int64_t e2) {
-  int64_t sum = static_cast<int64_t>(parent) + e2;
+int64_t square_error(const Parent& p, int sym) {
+  int64_t e = p.b - p.r * sym;
+  return e * e;
+}
+
+// child metric as the specification defines it
+uint32_t child_metric(const Parent& p, int sym) {
+  if (p.metric == METRIC_MAX) return METRIC_MAX;
+  int64_t sum = static_cast<int64_t>(p.metric) + (square_error(p, sym) >> METRIC_SHIFT);
   return sum >= METRIC_MAX ? METRIC_MAX : static_cast<uint32_t>(sum);
 }
 
-int64_t square_error(const Parent& p, int sym) {
-  int64_t e = p.bg - p.rg * sym;
-  return e * e;
+// parent * 64 + e^2, saturating
+uint32_t side_wide(const Parent& p, int sym) {
+  if (p.metric == METRIC_MAX) return WIDE_SAT;
+  return clamp_wide((static_cast<int64_t>(p.metric) << METRIC_SHIFT) + square_error(p, sym));
 }
+
+uint32_t random_wide(std::mt19937_64& rng) { return static_cast<uint32_t>(rng() % (WIDE_SAT + 1ull)); }
 
 // expand fields as the contract defines them
 void make_kids(Parent& p, std::mt19937_64& rng) {
   p.lo = Side{};
   p.hi = Side{};
+  p.step = clamp_wide(8 * p.r * p.r);
   if (p.bits == 0) {
-    p.lo = Side{true, 0, 0, SQ_SAT};
-    p.hi = Side{false, static_cast<int>(rng() % 31) - 15, static_cast<uint32_t>(rng() % SQ_SAT),
-                static_cast<uint32_t>(rng() % SQ_SAT)};
+    p.lo = Side{true, 0, p.metric == METRIC_MAX ? WIDE_SAT : p.metric << METRIC_SHIFT, WIDE_SAT};
+    p.hi = Side{false, static_cast<int>(rng() % 31) - 15, random_wide(rng), random_wide(rng)};
     p.max_sym = 0;
     p.key = p.metric;
     p.key_lo = true;
-    p.step = clamp_sq(8 * p.rg * p.rg);
     return;
   }
   p.max_sym = (1 << p.bits) - 1;
-  p.step = clamp_sq(8 * p.rg * p.rg);
   int lo_head = -p.max_sym - 2;
   int hi_head = p.max_sym + 2;
   for (int s = -p.max_sym; s <= p.max_sym; s += 2) {
-    if (p.rg * s <= p.bg) lo_head = s;
-    if (p.rg * s > p.bg && hi_head > p.max_sym) hi_head = s;
+    if (p.r * s <= p.b) lo_head = s;
+    if (p.r * s > p.b && hi_head > p.max_sym) hi_head = s;
   }
+  // the difference past an edge is never read, so it is random
   if (lo_head >= -p.max_sym) {
     p.lo.live = true;
     p.lo.sym = lo_head;
-    p.lo.e2 = clamp_sq(square_error(p, lo_head));
+    p.lo.w = side_wide(p, lo_head);
     p.lo.diff = lo_head - 2 >= -p.max_sym
-                    ? clamp_sq(square_error(p, lo_head - 2) - square_error(p, lo_head))
-                    : static_cast<uint32_t>(rng() % (SQ_SAT + 1));
+                    ? clamp_wide(square_error(p, lo_head - 2) - square_error(p, lo_head))
+                    : random_wide(rng);
   } else {
-    p.lo = Side{false, static_cast<int>(rng() % 31) - 15, static_cast<uint32_t>(rng() % SQ_SAT),
-                static_cast<uint32_t>(rng() % SQ_SAT)};
+    p.lo = Side{false, static_cast<int>(rng() % 31) - 15, random_wide(rng), random_wide(rng)};
   }
   if (hi_head <= p.max_sym) {
     p.hi.live = true;
     p.hi.sym = hi_head;
-    p.hi.e2 = clamp_sq(square_error(p, hi_head));
+    p.hi.w = side_wide(p, hi_head);
     p.hi.diff = hi_head + 2 <= p.max_sym
-                    ? clamp_sq(square_error(p, hi_head + 2) - square_error(p, hi_head))
-                    : static_cast<uint32_t>(rng() % (SQ_SAT + 1));
+                    ? clamp_wide(square_error(p, hi_head + 2) - square_error(p, hi_head))
+                    : random_wide(rng);
   } else {
-    p.hi = Side{false, static_cast<int>(rng() % 31) - 15, static_cast<uint32_t>(rng() % SQ_SAT),
-                static_cast<uint32_t>(rng() % SQ_SAT)};
+    p.hi = Side{false, static_cast<int>(rng() % 31) - 15, random_wide(rng), random_wide(rng)};
   }
-  p.key_lo = p.lo.live && (!p.hi.live || p.lo.e2 <= p.hi.e2);
-  p.key = metric_add(p.metric, p.key_lo ? p.lo.e2 : p.hi.e2);
+  p.key_lo = p.lo.live &&
+             (!p.hi.live || square_error(p, p.lo.sym) <= square_error(p, p.hi.sym));
+  p.key = child_metric(p, p.key_lo ? p.lo.sym : p.hi.sym);
 }
 
 // every child of every live parent, in candidate order
@@ -146,8 +156,7 @@ std::vector<Child> enumerate(const Vector& v) {
       all.push_back({p.metric, r, 0});
       continue;
     }
-    for (int s = -p.max_sym; s <= p.max_sym; s += 2)
-      all.push_back({metric_add(p.metric, square_error(p, s)), r, s});
+    for (int s = -p.max_sym; s <= p.max_sym; s += 2) all.push_back({child_metric(p, s), r, s});
   }
   std::sort(all.begin(), all.end(), [](const Child& a, const Child& b) {
     if (a.metric != b.metric) return a.metric < b.metric;
@@ -177,19 +186,19 @@ Vector make_vector(std::mt19937_64& rng, int vid) {
   v.scenario = scenario_name[scenario];
 
   int bits = 1 + static_cast<int>(rng() % 4);
-  int64_t rg = 1 + static_cast<int64_t>(rng() % 400);
-  if (scenario == TIES) rg = 1 + static_cast<int64_t>(rng() % 3);
-  if (scenario == SATURATE) rg = uniform(rng, 600, RG_MAX);
+  int64_t diag = R_MIN + static_cast<int64_t>(rng() % 3200);
+  if (scenario == TIES) diag = R_MIN + static_cast<int64_t>(rng() % 3);
+  if (scenario == SATURATE) diag = uniform(rng, 4800, R_MAX);
   if (scenario == EXHAUST) bits = 1;
   if (scenario == PASS) bits = 0;
 
   for (int r = 0; r < FILL; ++r) {
     Parent p;
     p.bits = bits;
-    p.rg = rg;
+    p.r = diag;
     if (scenario == MIXED) {
       p.bits = static_cast<int>(rng() % 5);
-      p.rg = uniform(rng, 1, RG_MAX);
+      p.r = uniform(rng, R_MIN, R_MAX);
     }
     int max_sym = p.bits ? (1 << p.bits) - 1 : 0;
     p.live = (rng() % 10) != 0;
@@ -202,7 +211,7 @@ Vector make_vector(std::mt19937_64& rng, int vid) {
         static const uint32_t metrics[] = {0, 4, 4, 8, 16, 16};
         p.metric = metrics[rng() % 6];
         int point = 2 * static_cast<int>(rng() % (max_sym + 1)) - max_sym;
-        p.bg = p.rg * point + ((rng() % 2) ? p.rg : 0);
+        p.b = p.r * point + ((rng() % 2) ? p.r : 0);
         break;
       }
       case SATURATE: {
@@ -212,15 +221,15 @@ Vector make_vector(std::mt19937_64& rng, int vid) {
           case 2: p.metric = METRIC_MAX - static_cast<uint32_t>(rng() % (1 << 23)); break;
           default: p.metric = static_cast<uint32_t>(rng() % (1 << 24)); break;
         }
-        p.bg = uniform(rng, BG_MIN, BG_MAX);
-        if (rng() % 2) p.bg = uniform(rng, -p.rg * (max_sym + 2), p.rg * (max_sym + 2));
+        p.b = uniform(rng, B_MIN, B_MAX);
+        if (rng() % 2) p.b = uniform(rng, -p.r * (max_sym + 2), p.r * (max_sym + 2));
         break;
       }
       default: {
         p.metric = static_cast<uint32_t>(rng() % 20000);
-        int64_t reach = p.rg * (max_sym + 3);
-        p.bg = uniform(rng, std::max(BG_MIN, -reach), std::min(BG_MAX, reach));
-        if (scenario == MIXED && rng() % 4 == 0) p.bg = uniform(rng, BG_MIN, BG_MAX);
+        int64_t reach = p.r * (max_sym + 3);
+        p.b = uniform(rng, std::max(B_MIN, -reach), std::min(B_MAX, reach));
+        if (scenario == MIXED && rng() % 4 == 0) p.b = uniform(rng, B_MIN, B_MAX);
         if (scenario == MIXED && rng() % 4 == 0)
           p.metric = static_cast<uint32_t>(rng() % (METRIC_MAX + 1ull));
         break;
@@ -274,20 +283,29 @@ Vector make_vector(std::mt19937_64& rng, int vid) {
   return v;
 }
 
-// the saturated-order case of the design review: children beyond +-9 saturate
-Vector make_saturated_order(std::mt19937_64& rng, int vid, int live_parents) {
+struct Directed {
+  const char* name;
+  int64_t r;
+  int bits;
+  std::vector<int64_t> b;
+  std::vector<uint32_t> metric;
+};
+
+// every parent live, K max survivors and no threshold; b and the parent
+// metric are taken in turn from the case's lists
+Vector make_directed(std::mt19937_64& rng, int vid, const Directed& d, int live_parents) {
   Vector v = make_vector(rng, vid);
-  v.scenario = "saturated order";
+  v.scenario = d.name;
   v.err = false;
   v.k = K_MAX;
   v.thr[ROW] = METRIC_MAX;
   for (int r = 0; r < FILL; ++r) {
     Parent& p = v.parents[r];
     p.live = r < live_parents;
-    p.bits = 4;
-    p.rg = 300;
-    p.bg = 0;
-    p.metric = METRIC_MAX - 8000000;
+    p.bits = d.bits;
+    p.r = d.r;
+    p.b = d.b[r % d.b.size()];
+    p.metric = d.metric[r % d.metric.size()];
     make_kids(p, rng);
   }
   v.expect.clear();
@@ -296,6 +314,33 @@ Vector make_saturated_order(std::mt19937_64& rng, int vid, int live_parents) {
     v.expect.push_back(c);
   }
   return v;
+}
+
+std::vector<Directed> directed_cases(std::mt19937_64& rng) {
+  std::vector<Directed> cases = {
+      // children beyond +-9 saturate and must leave in symbol order
+      {"saturated order", 2400, 4, {0}, {METRIC_MAX - 8000000}},
+      // on point -1 the children -3 and +1 tie at 9,000,000 and +3 saturates
+      {"r 12000", 12000, 2, {-12000, -11999, -12001, 12000, 0, 24000}, {0, 0, 3, 9000000}},
+      // b one below point -1: -3 gets 16,001,000 and +1 gets 15,999,000
+      {"r 16000", 16000, 2, {-15999, -16000, -16001, 48000, 47999, 0}, {0, 1, 999, 16000}},
+      // one side from the outer point, its second child just below saturation
+      {"r 16383", 16383, 2, {49149, 49150, -49149, -49150, 16383, 16384, 0, 1},
+       {0, 1023, 1024, 2047, 2048}},
+      {"r 16383 qam256", 16383, 4, {245745, 245746, -245745, -245746, 16383, 16384, 0, -1},
+       {0, 5, 100, 1000}},
+      // lower side e = 3, 203, 403 gives 0, 643, 2537
+      {"b -97", 100, 3, {-97}, {0, 1, 63, 64, 1000, 2536}},
+  };
+
+  // sides whose sums cross the saturation point at different children
+  Directed crossing{"saturation crossing", 16 + static_cast<int64_t>(rng() % 48), 4, {}, {}};
+  for (int n = 0; n < 8; ++n) {
+    crossing.b.push_back(static_cast<int64_t>(rng() % 400) - 200);
+    crossing.metric.push_back(METRIC_MAX - static_cast<uint32_t>(rng() % 3000));
+  }
+  cases.push_back(crossing);
+  return cases;
 }
 
 void set_bits(uint32_t* words, int lsb, int width, uint64_t value) {
@@ -361,9 +406,13 @@ int main(int argc, char** argv) {
 
   // stimulus and schedule
   std::vector<Vector> vectors;
-  vectors.push_back(make_saturated_order(rng, 0, 1));
-  vectors.push_back(make_saturated_order(rng, 1, FILL > 1 ? 2 : 1));
-  for (int n = 2; n < count; ++n) vectors.push_back(make_vector(rng, n % 64));
+  for (const Directed& d : directed_cases(rng)) {
+    int n = static_cast<int>(vectors.size());
+    vectors.push_back(make_directed(rng, n % 64, d, 1));
+    vectors.push_back(make_directed(rng, (n + 1) % 64, d, FILL));
+  }
+  for (int n = static_cast<int>(vectors.size()); n < count; ++n)
+    vectors.push_back(make_vector(rng, n % 64));
 
   long cycle = 8;
   long last_tok = -1000;
@@ -433,11 +482,11 @@ int main(int argc, char** argv) {
     top->in_key_lo = p.key_lo;
     top->lo_live = p.lo.live;
     top->lo_sym = p.lo.sym & 31;
-    top->lo_e2 = p.lo.e2;
+    top->lo_w = p.lo.w;
     top->lo_diff = p.lo.diff;
     top->hi_live = p.hi.live;
     top->hi_sym = p.hi.sym & 31;
-    top->hi_e2 = p.hi.e2;
+    top->hi_w = p.hi.w;
     top->hi_diff = p.hi.diff;
     top->in_step = p.step;
     top->in_max_sym = p.max_sym;
