@@ -189,17 +189,28 @@ void test_thresholds() {
   context.prune = 1;
   uint32_t partial[9] = {0, 5000, 20000, 50000, 60000};
   uint32_t threshold[9];
-  thresholds(context, kDefaultAlpha, partial, threshold);
+  thresholds(context, kDefaultAlpha, partial, threshold, Floor::kPartial);
   // coefficients 1.6: (102*64+128)/256 = 26, 1.5: (96*128+128)/256 = 48, 1.4: (90*192+128)/256 = 68, 1.3: 83
   check_equal(threshold[1], 24375u, "thr_1 = 26 * 60000 / 64");
   check_equal(threshold[2], 45000u, "thr_2 = 48 * 60000 / 64");
   check_equal(threshold[3], 63750u, "thr_3 = 68 * 60000 / 64");
   check_equal(threshold[4], 77812u, "thr_4 = floor(83 * 60000 / 64)");
+  thresholds(context, kDefaultAlpha, partial, threshold);
+  check_equal(threshold[1], 32500u, "thr_1 at the block's floor 5000 + 55000 / 2");
+  check_equal(threshold[2], 45000u, "thr_2 above the block's floor of 40000");
 
   uint32_t floor_partial[9] = {0, 30000, 46000, 59000, 60000};
-  thresholds(context, kDefaultAlpha, floor_partial, threshold);
+  thresholds(context, kDefaultAlpha, floor_partial, threshold, Floor::kPartial);
   check_equal(threshold[1], 30000u, "thr_1 floored at D_1");
   check_equal(threshold[2], 46000u, "thr_2 floored at D_2");
+
+  // the block's floor, D_i + (C - D_i) / 2 rounded down
+  uint32_t odd_partial[9] = {0, 30001, 46000, 59000, 60000};
+  thresholds(context, kDefaultAlpha, odd_partial, threshold);
+  check_equal(threshold[1], 45000u, "thr_1 = 30001 + 29999 / 2");
+  check_equal(threshold[2], 53000u, "thr_2 = 46000 + 14000 / 2");
+  check_equal(threshold[3], 63750u, "thr_3 above the floor of 59500");
+  check_equal(threshold[4], 77812u, "thr_4 above the floor of 60000");
   thresholds(context, kDefaultAlpha, floor_partial, threshold, Floor::kNone);
   check_equal(threshold[1], 24375u, "thr_1 without the floor");
   check_equal(threshold[2], 45000u, "thr_2 without the floor");
@@ -1063,6 +1074,19 @@ void test_alpha_capture() {
   int8_t alone[32] = {100, 100};
   check_beat(with_default, expected_beat(kept, 0, 0x5A, 0, true), "default alphas keep every path");
   check_beat(with_unit, expected_beat(alone, 0, 0x5A, 0, true), "unit alphas keep the Babai path");
+
+  // depth 1 with unit alphas: D_1 = 81 and C = 162, so the block's floor of 121 keeps the -1 child
+  // at 121, which F_i = D_i drops
+  Stats stats;
+  detect(build, context, z, 0x5A, true, unit_alpha, &stats);
+  check_equal(stats.threshold[1], 121u, "block floor at depth 1");
+  check_equal(stats.list_size[0], 2, "block floor keeps both children");
+  detect(build, context, z, 0x5A, true, unit_alpha, &stats, Floor::kPartial);
+  check_equal(stats.threshold[1], 81u, "floor at D_1");
+  check_equal(stats.list_size[0], 1, "floor at D_1 keeps one child");
+  detect(build, context, z, 0x5A, true, unit_alpha, &stats, Floor::kNone);
+  check_equal(stats.threshold[1], 81u, "literal rule 32 * 162 / 64");
+  check_equal(stats.list_size[0], 1, "literal rule keeps one child");
 
   std::vector<uint64_t> beats = encode_context(build, context);
   for (int split = 1; split <= 2; ++split) {

@@ -105,6 +105,10 @@ const char* floor_name(Floor floor) {
       return "quarter";
     case Floor::kHalf:
       return "half";
+    case Floor::kThreeQuarters:
+      return "three-quarters";
+    case Floor::kTotal:
+      return "total";
     case Floor::kCoefficient:
       return "coefficient";
   }
@@ -113,7 +117,7 @@ const char* floor_name(Floor floor) {
 
 bool parse_floor(const std::string& text, Floor* floor) {
   for (Floor candidate : {Floor::kNone, Floor::kPartial, Floor::kEighth, Floor::kQuarter, Floor::kHalf,
-                          Floor::kCoefficient}) {
+                          Floor::kThreeQuarters, Floor::kTotal, Floor::kCoefficient}) {
     if (text == floor_name(candidate)) {
       *floor = candidate;
       return true;
@@ -135,6 +139,10 @@ uint32_t threshold_floor(Floor floor, int coefficient, uint32_t partial, uint32_
       return static_cast<uint32_t>(partial + (gap >> 2));
     case Floor::kHalf:
       return static_cast<uint32_t>(partial + (gap >> 1));
+    case Floor::kThreeQuarters:
+      return static_cast<uint32_t>(partial + (gap >> 1) + (gap >> 2));
+    case Floor::kTotal:
+      return std::max(partial, total);
     case Floor::kCoefficient:
       return static_cast<uint32_t>(std::min<uint64_t>(kMetricMax, partial + ((coefficient * gap) >> 6)));
   }
@@ -472,6 +480,12 @@ SoftResult detect_double(const Build& build, const ContextFields& context, const
           break;
         case Floor::kHalf:
           lower = partial[depth] + gap / 2;
+          break;
+        case Floor::kThreeQuarters:
+          lower = partial[depth] + gap * 3 / 4;
+          break;
+        case Floor::kTotal:
+          lower = std::max(partial[depth], babai.metric);
           break;
         case Floor::kCoefficient:
           lower = partial[depth] + coefficient * gap;

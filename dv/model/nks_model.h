@@ -89,10 +89,11 @@ struct Stats {
   int final_symbol[16][8];
 };
 
-// Threshold floor F_i, all from the Babai path. kPartial is F_i = D_i and kNone is the literal
-// rule. The others add a share of C - D_i: 1/8, 1/4, 1/2, or coef_i / 64.
-enum class Floor { kNone, kPartial, kEighth, kQuarter, kHalf, kCoefficient };
-constexpr Floor kBlockFloor = Floor::kPartial;
+// Threshold floor F_i, all from the Babai path. The block has kHalf, F_i = D_i + ((C - D_i) >> 1).
+// kNone is the literal rule and kPartial is F_i = D_i. The others add 1/8, 1/4, 3/4 or all of
+// C - D_i, or floor(coef_i (C - D_i) / 64), and exist for the pruning study.
+enum class Floor { kNone, kPartial, kEighth, kQuarter, kHalf, kThreeQuarters, kTotal, kCoefficient };
+constexpr Floor kBlockFloor = Floor::kHalf;
 const char* floor_name(Floor floor);
 bool parse_floor(const std::string& text, Floor* floor);
 uint32_t threshold_floor(Floor floor, int coefficient, uint32_t partial, uint32_t total);

@@ -24,7 +24,7 @@ PERF_BER_OFF := $(foreach snr,$(PERF_BER_SNRS),$(PERF_BUILD)/large-ber-off-$(snr
 PERF_BER_ON := $(foreach snr,$(PERF_BER_SNRS),$(PERF_BUILD)/large-ber-on-$(snr))
 PERF_QUICK := $(addprefix $(PERF_BUILD)/,large-quick-off large-quick-on small-quick-nmse large-quick-nmse)
 
-.PHONY: perf perf-ber perf-nmse perf-prune perf-quick
+.PHONY: perf perf-ber perf-nmse perf-prune perf-quick perf-floors perf-nmse-model
 
 perf: perf-ber perf-nmse perf-prune
 
@@ -44,6 +44,21 @@ perf-prune: $(PERF_TOOL) $(foreach stem,$(PERF_BER_OFF) $(PERF_BER_ON),$(stem).c
 	$(PERF_REPORT) prune --tool $(PERF_TOOL) --out $(PERF_BUILD)/prune.txt \
 	  $(foreach snr,$(PERF_BER_SNRS),--point $(snr) $(PERF_BUILD)/large-ber-off-$(snr).case \
 	    $(PERF_BUILD)/large-ber-off-$(snr).dump $(PERF_BUILD)/large-ber-on-$(snr).dump)
+
+# model only: every threshold floor for both alpha sets on the pruning-off cases
+perf-floors: $(PERF_TOOL) $(addsuffix .case,$(PERF_BER_OFF))
+	$(PERF_REPORT) floors --tool $(PERF_TOOL) --out $(PERF_BUILD)/floors.txt \
+	  $(foreach snr,$(PERF_BER_SNRS),--point $(snr) $(PERF_BUILD)/large-ber-off-$(snr).case)
+
+# model only: the bit-exact model's LLRs in place of the RTL's, with the error split into its parts
+perf-nmse-model: $(PERF_TOOL) $(PERF_BUILD)/small-nmse.case $(PERF_BUILD)/large-nmse.case
+	status=0; \
+	{ for size in small large; do \
+	    $(PERF_TOOL) nmse-model $$size $(PERF_BUILD)/$$size-nmse.case -30 || status=1; \
+	    $(PERF_TOOL) nmse-parts $$size $(PERF_BUILD)/$$size-nmse.case || status=1; \
+	  done; } > $(PERF_BUILD)/nmse-model.txt; \
+	cat $(PERF_BUILD)/nmse-model.txt; \
+	exit $$status
 
 # a few hundred vectors each with loose bounds, run by the test target
 perf-quick: $(PERF_TOOL) $(foreach stem,$(PERF_QUICK),$(stem).case $(stem).dump)

@@ -181,6 +181,62 @@ def prune_command(args):
     return finish(lines, args.out, met)
 
 
+def run_tool(tool, mode, build, case):
+    """Settings printed by perf_model, as {setting: {key: int}}."""
+    output = subprocess.run([tool, mode, build, case], check=True, capture_output=True, text=True).stdout
+    model = {}
+    for line in output.splitlines():
+        fields = dict(word.split("=", 1) for word in line.split())
+        model[fields["setting"]] = {key: int(value) for key, value in fields.items() if key != "setting"}
+    if not model:
+        raise SystemExit(f"{tool} {mode} printed no settings for {case}")
+    return model
+
+
+def floors_command(args):
+    points = []
+    for snr, case in parse_points(args.point, 2):
+        points.append((float(snr), run_tool(args.tool, "floors", args.build, case)))
+    settings = list(points[0][1])
+    if "off" not in settings or any(list(model) != settings for _, model in points):
+        raise SystemExit("floors: settings differ between points or pruning off is missing")
+
+    def crossing_of(setting):
+        return crossing([(snr, model[setting]["bit_errors"] / model[setting]["bits"]) for snr, model in points])
+
+    def total(setting, key):
+        return sum(model[setting][key] for _, model in points)
+
+    off_snr = crossing_of("off")
+    if off_snr is None:
+        raise SystemExit("floors: pruning off does not reach BER 1e-3 within the points")
+    rows = []
+    for setting in settings[1:]:
+        snr = crossing_of(setting)
+        loss = None if snr is None else snr - off_snr
+        reduction = 1.0 - total(setting, "expansions") / total("off", "expansions")
+        fallback = total(setting, "fallback") / total(setting, "vectors")
+        rows.append((setting, snr, loss, reduction, fallback))
+
+    lines = [f"pruning off reaches BER 1e-3 at {off_snr:.2f} dB over {total('off', 'vectors')} vectors",
+             "setting snr_db loss_db expansion_reduction_percent fallback_percent"]
+    for setting, snr, loss, reduction, fallback in rows:
+        snr_text = "-" if snr is None else f"{snr:.2f}"
+        loss_text = "-" if loss is None else f"{loss:.2f}"
+        lines.append(f"{setting} {snr_text} {loss_text} {100 * reduction:.1f} {100 * fallback:.2f}")
+    eligible = [row for row in rows if row[0].startswith(args.alpha_set + "-") and row[2] is not None
+                and row[2] <= args.loss]
+    if not eligible:
+        best = min((row for row in rows if row[0].startswith(args.alpha_set + "-") and row[2] is not None),
+                   key=lambda row: row[2], default=None)
+        best_text = "none measured" if best is None else f"{best[0]} at {best[2]:.2f} dB"
+        lines.append(f"choice: no floor keeps the {args.alpha_set} set within {args.loss} dB, best {best_text}")
+        return finish(lines, args.out, False)
+    choice = max(eligible, key=lambda row: row[3])
+    lines.append(f"choice: {choice[0]}, loss {choice[2]:.2f} dB, expansions reduced by {100 * choice[3]:.1f} %")
+    return finish(lines, args.out, True)
+
+
 def finish(lines, path, met):
     text = "\n".join(lines) + "\n"
     sys.stdout.write(text)
@@ -211,9 +267,19 @@ def main(argv=None):
                        help="check bit errors with pruning against RATIO times without plus SLACK instead of the loss")
     prune.add_argument("--out")
 
+    floors = commands.add_parser("floors", help="threshold floors of the model against pruning off")
+    floors.add_argument("--point", nargs=2, action="extend", default=[], metavar=("SNR", "CASE"))
+    floors.add_argument("--tool", required=True, help="perf_model program")
+    floors.add_argument("--build", default="large")
+    floors.add_argument("--loss", type=float, default=0.1, help="largest loss at BER 1e-3 in dB")
+    floors.add_argument("--alpha-set", default="first", help="alpha set that must meet the loss")
+    floors.add_argument("--out")
+
     args = parser.parse_args(argv)
     if args.command == "ber":
         return ber_command(args)
+    if args.command == "floors":
+        return floors_command(args)
     return prune_command(args)
 
 
