@@ -12,7 +12,10 @@ module nks_cover_merge
     input metric_t head_metric,
     input metric_t threshold,
     input logic    second_dead,
-    input metric_t second_metric
+    input metric_t second_metric,
+    input logic    next_live,
+    input metric_t next_metric,
+    input logic    counting
 );
 
   // The next entry always belongs to another parent, because the frontier
@@ -24,6 +27,14 @@ module nks_cover_merge
 
   saturated_survivor :
   cover property (@(posedge clk) disable iff (!rst_n) live && head_metric == METRIC_MAX);
+
+  crosses_saturation :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    retiring && !head_dead && head_metric != METRIC_MAX && next_live && next_metric == METRIC_MAX);
+
+  saturated_order :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    retiring && !head_dead && counting && next_live);
 
   threshold_cut :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -43,5 +54,8 @@ bind nks_merge_bank nks_cover_merge #(
     .head_metric(entry_q[0].metric),
     .threshold(tok_q.thr[ROW]),
     .second_dead(entry_q[FILL > 1 ? 1 : 0].dead),
-    .second_metric(entry_q[FILL > 1 ? 1 : 0].metric)
+    .second_metric(entry_q[FILL > 1 ? 1 : 0].metric),
+    .next_live(walk_head.next_live),
+    .next_metric(walk_head.next_metric),
+    .counting(walk_head.sat)
 );
