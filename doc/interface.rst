@@ -319,11 +319,20 @@ With pruning on, the threshold at active depth ``i`` is
 
 * ``frac(i, n) = floor(256 i / (2n) + 1/2)``, so ``frac(2n, n) = 256``;
 * ``coef_i = floor((alpha_i frac(i, n) + 128) / 256)``;
-* ``thr_i = min(METRIC_MAX, max(F_i, floor(coef_i C / 64)))``, with the floor
-  ``F_i = D_i``.
+* ``F_i = D_i + floor((C - D_i) / 2)``;
+* ``thr_i = min(METRIC_MAX, max(F_i, floor(coef_i C / 64)))``.
 
 ``alpha_i`` comes from header beat 1 when ``prune`` is 2 and from the ALPHA
 registers when ``prune`` is 1. With pruning off there is no threshold.
+
+The floor ``F_i`` is a departure from the plain rule, which drops a node when
+its metric exceeds ``alpha_i (i/2n) C``. Because ``C`` is the Babai distance,
+the plain rule empties the list in most vectors with the first alpha set, and
+a floor at ``D_i`` alone still drops the ML path too often. The floor halfway
+between ``D_i`` and ``C`` meets the pruning loss target. The measured figures
+are in the performance notes (``dv/perf/README.rst``). The Babai prefix always
+passes the threshold, but a list can still empty at a deeper level once the
+Babai prefix has left it.
 
 List
 ~~~~
