@@ -368,33 +368,34 @@ then limited by the clip.
 Contexts and binding
 --------------------
 
-The block holds up to eight contexts in a ring of slots. Slots are allocated
-in ring order (0, 1, ... 7, 0, ...). Each slot is FREE, LOADING, OPEN or
-CLOSED.
+The block holds up to eight contexts in a ring of slots, allocated in ring
+order (0, 1, ... 7, 0, ...). A slot is FREE until the first header beat of a
+packet allocates it. An allocated slot is loading until its tables are built,
+at most eight cycles after its last beat is accepted, and loaded from then on.
+Independently of that, an allocated slot is open for binding until it is
+closed, either by a vector with TLAST or as stale.
 
 * The first header beat of a packet allocates the next slot in ring order. If
   that slot is not FREE, ``ctx_tready`` stays low until it is.
 * Every other context beat is accepted without waiting.
-* A slot is LOADING from its first beat until it opens, which is at most
-  eight cycles after its last beat is accepted.
-* A slot becomes FREE when it is CLOSED, its packet has ended, and every
-  vector bound to it has been written into the output buffer. This includes a
-  slot closed while no vector of it is in flight.
+* A slot becomes FREE when it is closed and loaded and every vector bound to
+  it has been written into the output buffer. This includes a slot closed
+  while no vector of it is in flight and a slot closed while still loading.
 
 A vector binds at the edge of its handshake, so vectors bind in handshake
 order. ``vec_tready`` is low in every cycle in which no allocated slot is
-LOADING or OPEN, and a vector that arrives before its context therefore waits
-at the port. The rules below are applied in order and evaluated on the slot
-states at the start of the handshake cycle. A context beat accepted at the
-same edge is not seen.
+open, and a vector that arrives before its context therefore waits at the
+port. The rules below are applied in order and evaluated on the slot states at
+the start of the handshake cycle. A context beat accepted at the same edge is
+not seen.
 
-#. Let A be the oldest allocated slot that is not CLOSED.
+#. Let A be the oldest allocated slot that is open.
 #. If A's tag equals the vector's tag, the vector binds to A, whether A is
-   LOADING or OPEN. If the vector has TLAST, A becomes CLOSED.
-#. Otherwise, if a younger allocated slot that is not CLOSED has the vector's
-   tag, let Y be the oldest such slot. Every slot older than Y that is not
-   CLOSED becomes CLOSED as stale, the stale error bit is set, and the vector
-   binds to Y. If the vector has TLAST, Y becomes CLOSED.
+   loading or loaded. If the vector has TLAST, A is closed.
+#. Otherwise, if a younger open slot has the vector's tag, let Y be the oldest
+   such slot. Every open slot older than Y is closed as stale, the stale error
+   bit is set, and the vector binds to Y. If the vector has TLAST, Y is
+   closed.
 #. Otherwise the vector is unmatched. It is admitted as an error vector and
    the unmatched error bit is set. A context that is allocated later never
    changes this outcome.
@@ -403,7 +404,7 @@ Admission and order
 -------------------
 
 The input buffer holds two bound vectors. The head vector is admitted when
-its slot is OPEN or it is unmatched, an output credit is free, and at least
+its slot is loaded or it is unmatched, an output credit is free, and at least
 four cycles have passed since the previous admission. The block has 64 credits, one per output
 buffer entry. A credit is taken at admission and returned when the LLR beat
 is accepted downstream. Once admitted, a vector never stalls. Output beats
@@ -411,12 +412,12 @@ leave in admission order, exactly one per admitted vector.
 
 A vector bound to a poisoned slot, and an unmatched vector, is an error
 vector. Its beat has zero TDATA, zero hard bits, the error flag set, fallback
-and saturated clear, its own tag and its own TLAST. A poisoned slot opens and
+and saturated clear, its own tag and its own TLAST. A poisoned slot loads and
 closes like any other.
 
 Latency is counted in cycles from the cycle of the vector handshake to the
 first cycle in which its LLR beat has TVALID high. It is the same for every
-vector that finds the input buffer empty and its slot OPEN, finds a credit and
+vector that finds the input buffer empty and its slot loaded, finds a credit and
 is not held by the four-cycle spacing, and whose beat is not held behind an
 older beat. It must be under 200 cycles in both builds. The README gives the
 measured value.
@@ -443,11 +444,11 @@ Each fault sets one sticky bit of the ERR register.
      - slot poisoned
    * - 2
      - stale
-     - slots closed as stale by binding rule 4
+     - slots closed as stale by binding rule 3
      - none further
    * - 3
      - unmatched
-     - a vector admitted by binding rule 5
+     - a vector admitted by binding rule 4
      - error vector
 
 An active diagonal below 16, zero included, is not a fault. It is raised to
