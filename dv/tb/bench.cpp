@@ -151,6 +151,7 @@ void Bench::restart_streams() {
   next_beat_ = 0;
   ctx_valid_ = false;
   ctx_fired_ = false;
+  ctx_pause_left_ = 0;
   vec_fired_ = false;
   next_vector_ = std::max(next_vector_, scenario.first_vector(contexts_done_));
   vec_valid_ = false;
@@ -336,20 +337,18 @@ void Bench::sample_and_clock() {
                 vec_fire ? (" vector " + std::to_string(next_vector_)).c_str() : "", llr_fire ? " beat" : "",
                 apb_fire ? (" apb " + hex(apb_addr_)).c_str() : "");
   }
-  if (ctx_fire) {
-    ctx_fired_ = true;
-    model.context_beat(ctx_data, ctx_last);
-    const ContextItem& item = scenario.contexts[next_context_];
-    bool expected_last = next_beat_ == static_cast<int>(item.beats.size()) - 1;
-    if (expected_last) {
-      ++contexts_done_;
-      if (next_vector_ < static_cast<int>(scenario.vectors.size())) {
-        most_ahead_ = std::max(most_ahead_, contexts_done_ - scenario.vectors[next_vector_].context);
-      }
-      context_done_cycle_.resize(scenario.contexts.size(), -1);
-      context_done_cycle_[next_context_] = cycle_;
+  // slot states before this edge
+  if (vector_ready_rule_ && running && sampled_vec_ready_) {
+    bool taking = false;
+    for (int slot = 0; slot < nks::kSlots; ++slot) {
+      nks::Model::SlotState state = model.slot_state(slot);
+      taking = taking || state == nks::Model::SlotState::kLoading || state == nks::Model::SlotState::kOpen;
     }
+    if (!taking && vector_ready_faults_++ == 0) check(false, "vec_tready high while no slot is LOADING or OPEN");
   }
+
+  // A vector binds on the slot states at the start of its cycle, so it goes to
+  // the model ahead of a context beat taken at the same edge.
   if (vec_fire) {
     vec_fired_ = true;
     const VectorItem& vector = scenario.vectors[next_vector_];
@@ -357,12 +356,30 @@ void Bench::sample_and_clock() {
     handshake_cycles.resize(scenario.vectors.size(), -1);
     qualified_.resize(scenario.vectors.size(), false);
     handshake_cycles[next_vector_] = cycle_;
-    long opened = context_done_cycle_.size() > static_cast<size_t>(vector.context)
-                      ? context_done_cycle_[vector.context]
+    long opened = context_done_cycle.size() > static_cast<size_t>(vector.context)
+                      ? context_done_cycle[vector.context]
                       : -1;
     qualified_[next_vector_] = in_flight_.empty() && opened >= 0 && cycle_ - opened >= 9;
     in_flight_.push_back(next_vector_);
     ++handshakes_;
+  }
+  if (ctx_fire) {
+    ctx_fired_ = true;
+    model.context_beat(ctx_data, ctx_last);
+    const ContextItem& item = scenario.contexts[next_context_];
+    if (next_beat_ == 0) {
+      context_first_cycle.resize(scenario.contexts.size(), -1);
+      context_first_cycle[next_context_] = cycle_;
+    }
+    bool expected_last = next_beat_ == static_cast<int>(item.beats.size()) - 1;
+    if (expected_last) {
+      ++contexts_done_;
+      if (next_vector_ < static_cast<int>(scenario.vectors.size())) {
+        most_ahead_ = std::max(most_ahead_, contexts_done_ - scenario.vectors[next_vector_].context);
+      }
+      context_done_cycle.resize(scenario.contexts.size(), -1);
+      context_done_cycle[next_context_] = cycle_;
+    }
   }
   if (llr_fire) {
     if (in_flight_.empty()) {
@@ -452,6 +469,17 @@ void Bench::drive() {
     if (traffic.serial_host && next_beat_ == 0) {
       allowed = allowed && next_vector_ >= scenario.first_vector(next_context_);
     }
+    const ContextItem& item = scenario.contexts[next_context_];
+    if (item.after_vectors >= 0 && next_beat_ == 0) allowed = allowed && handshakes_ >= item.after_vectors;
+    if (item.at_vector_edge && next_beat_ == 0) allowed = false;
+    if (traffic.ctx_pause > 0) {
+      if (ctx_pause_left_ > 0) {
+        --ctx_pause_left_;
+        allowed = false;
+      } else if (chance(0.02)) {
+        ctx_pause_left_ = std::uniform_int_distribution<int>(1, traffic.ctx_pause)(rng);
+      }
+    }
     if (allowed && chance(traffic.ctx_valid)) ctx_valid_ = true;
   }
   top_->ctx_tvalid = ctx_valid_;
@@ -493,6 +521,21 @@ void Bench::drive() {
     for (int word = 0; word < 4; ++word) top_->vec_tdata[word] = static_cast<uint32_t>(rng());
     top_->vec_tuser = rng() & 0xFF;
     top_->vec_tlast = rng() & 1;
+  }
+
+  // a header held for the edge of a vector handshake
+  if (!ctx_valid_ && vec_valid_ && next_context_ < static_cast<int>(scenario.contexts.size()) && next_beat_ == 0) {
+    const ContextItem& item = scenario.contexts[next_context_];
+    bool allowed = traffic.context_limit < 0 || next_context_ < traffic.context_limit;
+    if (item.at_vector_edge && allowed && handshakes_ >= item.after_vectors) {
+      top_->eval();
+      if (top_->vec_tready) {
+        ctx_valid_ = true;
+        top_->ctx_tvalid = 1;
+        top_->ctx_tdata = item.beats[0];
+        top_->ctx_tlast = item.last.empty() ? item.beats.size() == 1 : static_cast<bool>(item.last[0]);
+      }
+    }
   }
   ctx_fired_ = false;
   vec_fired_ = false;
@@ -555,6 +598,8 @@ void Bench::compare_beat(int index) {
                 nks::to_string(expected).c_str(), nks::to_string(seen).c_str());
   }
   check(same, "vector " + std::to_string(index) + " differs from the model");
+  if (beats.size() <= static_cast<size_t>(index)) beats.resize(index + 1, nks::OutBeat{});
+  beats[index] = seen;
   if (dump) {
     std::fprintf(dump, "beat %d %012llx %016llx %016llx %016llx %016llx\n", index,
                  static_cast<unsigned long long>(seen.user), static_cast<unsigned long long>(seen.data.w[0]),
@@ -644,6 +689,10 @@ void Bench::report_stats(const std::string& name) const {
               "%ld error, %ld cycles\n",
               name.c_str(), handshakes_, received_, discarded_, fallbacks, saturated, errors, cycle_);
   std::printf("%s: up to %d contexts loaded ahead of the vector stream\n", name.c_str(), most_ahead_);
+  if (vector_ready_faults_ > 0) {
+    std::printf("%s: vec_tready high in %ld cycles while no slot was LOADING or OPEN\n", name.c_str(),
+                vector_ready_faults_);
+  }
   if (!latencies.empty()) {
     auto span = std::minmax_element(latencies.begin(), latencies.end());
     std::printf("%s: latency %d to %d cycles over %zu unhindered vectors\n", name.c_str(), *span.first,

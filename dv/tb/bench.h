@@ -49,6 +49,8 @@ struct Traffic {
   double vec_valid = 0.8;
   double llr_ready = 0.8;
   int ready_burst = 0;
+  // context stream held for random runs of up to this many cycles, 0 for none
+  int ctx_pause = 0;
   bool contexts_enabled = true;
   bool serial_host = false;
   bool sparse = false;
@@ -113,12 +115,17 @@ class Bench {
   void set_watchdog(long cycles) { watchdog_limit_ = cycles; }
   void set_cycle_limit(long cycles) { cycle_limit_ = cycles; }
   void check_irq_quiet(bool on) { irq_quiet_ = on; }
+  // vec_tready must be low while the model has no slot LOADING or OPEN
+  void check_vector_ready(bool on) { vector_ready_rule_ = on; }
   bool hung() const { return hung_; }
   bool verbose = false;
 
   // measurements
   std::vector<int> latencies;
   std::vector<long> handshake_cycles;
+  // edge of the first and last accepted beat of each context, -1 until then
+  std::vector<long> context_first_cycle;
+  std::vector<long> context_done_cycle;
   long fallbacks = 0;
   long saturated = 0;
   long errors = 0;
@@ -129,6 +136,8 @@ class Bench {
   bool e0_stream_transfer = false;
   // received beats are written here when set, one line each
   std::FILE* dump = nullptr;
+  // every received beat, by vector index
+  std::vector<nks::OutBeat> beats;
 
   void report_stats(const std::string& name) const;
   // false when the model was built without tracing
@@ -160,7 +169,7 @@ class Bench {
   int contexts_done_ = 0;
   bool ctx_valid_ = false;
   bool ctx_fired_ = false;
-  std::vector<long> context_done_cycle_;
+  int ctx_pause_left_ = 0;
 
   // vector stream
   int next_vector_ = 0;
@@ -189,6 +198,8 @@ class Bench {
   long cycle_limit_ = 400000;
   bool hung_ = false;
   bool irq_quiet_ = true;
+  bool vector_ready_rule_ = false;
+  long vector_ready_faults_ = 0;
   size_t violations_seen_ = 0;
   bool sampled_irq_ = false;
   bool sampled_ctx_ready_ = false;

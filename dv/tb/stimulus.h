@@ -14,6 +14,10 @@ struct ContextItem {
   std::vector<uint64_t> beats;
   // TLAST per beat, empty for TLAST on the last beat only
   std::vector<bool> last;
+  // first beat offered once this many vectors are accepted, -1 for no wait
+  int after_vectors = -1;
+  // and then only in a cycle where the next vector is offered with vec_tready high
+  bool at_vector_edge = false;
 };
 
 struct VectorItem {
