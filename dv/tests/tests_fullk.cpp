@@ -10,7 +10,7 @@ namespace {
 
 constexpr uint32_t kStatusIdle = 0x00004008;
 constexpr int kLatencyLimit = 200;
-constexpr int kGridMax = 4095;
+constexpr int64_t kDiagonalFloor = 16;
 
 int draw(std::mt19937_64* rng, int low, int high) { return std::uniform_int_distribution<int>(low, high)(*rng); }
 
@@ -21,6 +21,8 @@ bool chance(std::mt19937_64* rng, double probability) {
 int16_t clamp16(int64_t value) {
   return static_cast<int16_t>(std::min<int64_t>(32767, std::max<int64_t>(-32768, value)));
 }
+
+bool fits16(int64_t value) { return value >= -32768 && value <= 32767; }
 
 int16_t garbage16(std::mt19937_64* rng) { return static_cast<int16_t>(draw(rng, -32768, 32767)); }
 
@@ -37,12 +39,32 @@ int random_symbol(std::mt19937_64* rng, int bits) { return symbol_at(bits, draw(
 
 int row_bits(const nks::ContextFields& fields, int row) { return fields.mod[row / 2]; }
 
-// rg of a diagonal entry
-int64_t grid_of(int16_t diagonal) { return std::min<int64_t>(kGridMax, std::max<int64_t>(1, (diagonal + 4) >> 3)); }
+// r_j of an active row
+int64_t raised(int16_t diagonal) { return std::max<int64_t>(kDiagonalFloor, diagonal); }
 
-// diagonal entry with the given rg
-int16_t diagonal_for(std::mt19937_64* rng, int grid) {
-  return clamp16(std::max(0, 8 * grid + draw(rng, -4, 3)));
+// nearest point by the exact residual, the lower one on a midpoint
+int nearest_symbol(int64_t b, int64_t r, int bits) {
+  int best = symbol_at(bits, 0);
+  for (int index = 1; index < points(bits); ++index) {
+    int symbol = symbol_at(bits, index);
+    if (std::llabs(b - r * symbol) < std::llabs(b - r * best)) best = symbol;
+  }
+  return best;
+}
+
+int64_t cancelled(const nks::ContextFields& fields, const int path[8], int row) {
+  int64_t sum = 0;
+  for (int col = row + 1; col < 2 * fields.layers; ++col) sum += static_cast<int64_t>(fields.r[row][col]) * path[col];
+  return sum;
+}
+
+// Babai symbols of a vector, from the specification
+void babai_path(const nks::ContextFields& fields, const int16_t z[8], int path[8]) {
+  std::fill(path, path + 8, 0);
+  for (int row = 2 * fields.layers - 1; row >= 0; --row) {
+    int64_t b = z[row] - cancelled(fields, path, row);
+    path[row] = nearest_symbol(b, raised(fields.r[row][row]), row_bits(fields, row));
+  }
 }
 
 struct Plan {
@@ -146,8 +168,9 @@ void channel_matrix(nks::ContextFields* fields, std::mt19937_64* rng, double amp
   }
 }
 
-// Off-diagonals of row j are multiples of 8 rg_j and z_j is 8 rg_j t + u with
-// u < 8, so every path sees bg_j exactly on a point or a midpoint.
+// Off-diagonals of row j and z_j are multiples of r_j, so every path sees b_j
+// exactly on a point or a midpoint. A quarter of the vectors move z_j by a few
+// LSBs, which gives ties between parents through the floor of e^2 / 64.
 void tie_context(Scenario* scenario, const nks::Build& build, const Plan& plan, std::mt19937_64* rng, int tag,
                  bool qpsk) {
   nks::ContextFields fields = header(build, plan, rng, tag);
@@ -155,25 +178,30 @@ void tie_context(Scenario* scenario, const nks::Build& build, const Plan& plan, 
     for (int layer = 0; layer < fields.layers; ++layer) fields.mod[layer] = 1;
   }
   int active = 2 * fields.layers;
-  int grid[8] = {};
+  int64_t step[8] = {};
   bool wide = chance(rng, 0.25);
   for (int row = 0; row < active; ++row) {
-    grid[row] = wide ? draw(rng, 7, 300) : draw(rng, 1, 6);
-    fields.r[row][row] = diagonal_for(rng, grid[row]);
+    if (!wide && chance(rng, 0.3)) {
+      fields.r[row][row] = static_cast<int16_t>(draw(rng, 0, 15));
+    } else {
+      fields.r[row][row] = static_cast<int16_t>(wide ? draw(rng, 49, 2400) : draw(rng, 16, 48));
+    }
+    step[row] = raised(fields.r[row][row]);
     for (int col = row + 1; col < active; ++col) {
       int factor = chance(rng, 0.5) ? 0 : draw(rng, -3, 3);
-      int64_t value = 8LL * grid[row] * factor;
-      fields.r[row][col] = static_cast<int16_t>(std::abs(value) <= 32767 ? value : 0);
+      int64_t value = step[row] * factor;
+      fields.r[row][col] = static_cast<int16_t>(fits16(value) ? value : 0);
     }
   }
 
   std::vector<VectorItem> vectors;
   for (int count = 0; count < plan.vectors; ++count) {
     VectorItem vector = blank_vector(fields, rng);
+    bool nudged = chance(rng, 0.25);
     for (int row = 0; row < active; ++row) {
-      int reach = std::min(points(row_bits(fields, row)) + 1, kGridMax / grid[row]);
+      int reach = static_cast<int>(std::min<int64_t>(points(row_bits(fields, row)) + 1, 32767 / step[row]));
       int multiple = draw(rng, -reach, reach);
-      vector.z[row] = clamp16(8LL * grid[row] * multiple + draw(rng, 0, 7));
+      vector.z[row] = clamp16(step[row] * multiple + (nudged ? draw(rng, -3, 3) : 0));
     }
     vectors.push_back(vector);
   }
@@ -209,22 +237,20 @@ void saturated_context(Scenario* scenario, const nks::Build& build, const Plan& 
   Shape shape[8];
   for (int row = 0; row < active; ++row) {
     shape[row] = static_cast<Shape>(draw(rng, 0, 3));
-    int grid = 1;
     switch (shape[row]) {
       case Shape::kFar:
-        grid = draw(rng, 1, 3);
+        fields.r[row][row] = static_cast<int16_t>(draw(rng, 0, 27));
         break;
       case Shape::kSplit:
-        grid = draw(rng, 4096 / 15 + 1, 4096 / 7);
+        fields.r[row][row] = static_cast<int16_t>(draw(rng, 2192, 4680));
         break;
       case Shape::kWide:
-        grid = draw(rng, 1500, kGridMax);
+        fields.r[row][row] = static_cast<int16_t>(draw(rng, 12000, 32767));
         break;
       case Shape::kNear:
-        grid = draw(rng, 4, 64);
+        fields.r[row][row] = static_cast<int16_t>(draw(rng, 32, 512));
         break;
     }
-    fields.r[row][row] = grid == 1 ? static_cast<int16_t>(draw(rng, 0, 11)) : diagonal_for(rng, grid);
     for (int col = row + 1; col < active; ++col) {
       fields.r[row][col] = chance(rng, 0.6) ? 0 : static_cast<int16_t>(draw(rng, -64, 64));
     }
@@ -234,27 +260,32 @@ void saturated_context(Scenario* scenario, const nks::Build& build, const Plan& 
   for (int count = 0; count < plan.vectors; ++count) {
     VectorItem vector = blank_vector(fields, rng);
     for (int row = 0; row < active; ++row) {
-      int64_t grid = grid_of(fields.r[row][row]);
-      int64_t target = 0;
+      int64_t r = raised(fields.r[row][row]);
       switch (shape[row]) {
         case Shape::kFar:
-          target = (chance(rng, 0.5) ? 1 : -1) * draw(rng, 3900, 4095);
+          vector.z[row] = clamp16((chance(rng, 0.5) ? 1 : -1) * draw(rng, 31200, 32768));
           break;
         case Shape::kSplit:
-          target = draw(rng, -grid, grid);
+          vector.z[row] = clamp16(draw(rng, -static_cast<int>(r), static_cast<int>(r)));
           break;
         case Shape::kWide:
-          target = draw(rng, -4095, 4095);
+          vector.z[row] = garbage16(rng);
           break;
         case Shape::kNear:
-          target = grid * random_symbol(rng, row_bits(fields, row)) + draw(rng, -grid / 2, grid / 2);
+          vector.z[row] = clamp16(r * random_symbol(rng, row_bits(fields, row)) +
+                                  draw(rng, -static_cast<int>(r / 2), static_cast<int>(r / 2)));
           break;
       }
-      vector.z[row] = clamp16(8 * target + draw(rng, 0, 7));
     }
     vectors.push_back(vector);
   }
   add_context(scenario, build, fields, vectors, rng);
+}
+
+// diagonals raised to 16, with 0, 1, 4, 15 and 16 drawn most often
+int16_t small_diagonal(std::mt19937_64* rng) {
+  static const std::vector<int16_t> marked = {0, 1, 4, 15, 16};
+  return chance(rng, 0.6) ? pick(rng, marked) : static_cast<int16_t>(draw(rng, 0, 16));
 }
 
 void near_zero_context(Scenario* scenario, const nks::Build& build, const Plan& plan, std::mt19937_64* rng,
@@ -263,14 +294,14 @@ void near_zero_context(Scenario* scenario, const nks::Build& build, const Plan& 
   int active = 2 * fields.layers;
   int coupling = draw(rng, 0, 2);
   for (int row = 0; row < active; ++row) {
-    fields.r[row][row] = static_cast<int16_t>(draw(rng, 0, 7));
+    fields.r[row][row] = small_diagonal(rng);
     for (int col = row + 1; col < active; ++col) {
       switch (coupling) {
         case 0:
           fields.r[row][col] = 0;
           break;
         case 1:
-          fields.r[row][col] = static_cast<int16_t>(draw(rng, -8, 8));
+          fields.r[row][col] = static_cast<int16_t>(draw(rng, -16, 16));
           break;
         default:
           fields.r[row][col] = garbage16(rng);
@@ -302,7 +333,40 @@ void near_zero_context(Scenario* scenario, const nks::Build& build, const Plan& 
   add_context(scenario, build, fields, vectors, rng);
 }
 
-// bg_j is one grid step above a point along the Babai path wherever z_j fits
+// Candidate (symbol, b - r s) pairs of one row for aimed_vector. Symbol 0
+// stands for every point of the row.
+struct Aim {
+  int symbol;
+  int64_t offset;
+};
+
+using Aims = std::vector<std::vector<Aim>>;
+
+// Builds z from the top row down so that b_j along the Babai path takes one
+// of the row's aims wherever z_j fits in 16 bits, and is random elsewhere.
+VectorItem aimed_vector(const nks::ContextFields& fields, const Aims& aims, std::mt19937_64* rng) {
+  VectorItem vector = blank_vector(fields, rng);
+  int path[8] = {};
+  for (int row = 2 * fields.layers - 1; row >= 0; --row) {
+    int bits = row_bits(fields, row);
+    int64_t r = raised(fields.r[row][row]);
+    int64_t cancel = cancelled(fields, path, row);
+    std::vector<int64_t> fitting;
+    for (const Aim& aim : aims[row]) {
+      for (int index = 0; index < points(bits); ++index) {
+        int symbol = symbol_at(bits, index);
+        if (aim.symbol != 0 && aim.symbol != symbol) continue;
+        int64_t z = r * symbol + aim.offset + cancel;
+        if (fits16(z)) fitting.push_back(z);
+      }
+    }
+    vector.z[row] = fitting.empty() ? garbage16(rng) : static_cast<int16_t>(pick(rng, fitting));
+    path[row] = nearest_symbol(vector.z[row] - cancel, r, bits);
+  }
+  return vector;
+}
+
+// b_j is one LSB above a point along the Babai path wherever z_j fits
 void full_scale_context(Scenario* scenario, const nks::Build& build, const Plan& plan, std::mt19937_64* rng,
                         int tag) {
   nks::ContextFields fields = header(build, plan, rng, tag);
@@ -325,38 +389,9 @@ void full_scale_context(Scenario* scenario, const nks::Build& build, const Plan&
     int reach = pick(rng, std::vector<int>{0, 2048, 32767});
     for (int col = row + 1; col < active; ++col) fields.r[row][col] = static_cast<int16_t>(draw(rng, -reach, reach));
   }
-
+  Aims aims(8, std::vector<Aim>{{0, 1}});
   std::vector<VectorItem> vectors;
-  for (int count = 0; count < plan.vectors; ++count) {
-    VectorItem vector = blank_vector(fields, rng);
-    int path[8] = {};
-    for (int row = active - 1; row >= 0; --row) {
-      int bits = row_bits(fields, row);
-      int64_t grid = grid_of(fields.r[row][row]);
-      int64_t cancel = 0;
-      for (int col = row + 1; col < active; ++col) cancel += static_cast<int64_t>(fields.r[row][col]) * path[col];
-      std::vector<int> fitting;
-      for (int index = 0; index < points(bits); ++index) {
-        int symbol = symbol_at(bits, index);
-        int64_t z = 8 * (grid * symbol + 1) + cancel;
-        if (z >= -32768 && z + 7 <= 32767) fitting.push_back(symbol);
-      }
-      if (fitting.empty()) {
-        vector.z[row] = garbage16(rng);
-        int64_t bg = (vector.z[row] - cancel) >> 3;
-        int best = symbol_at(bits, 0);
-        for (int index = 1; index < points(bits); ++index) {
-          int symbol = symbol_at(bits, index);
-          if (std::llabs(bg - grid * symbol) < std::llabs(bg - grid * best)) best = symbol;
-        }
-        path[row] = best;
-      } else {
-        path[row] = pick(rng, fitting);
-        vector.z[row] = static_cast<int16_t>(8 * (grid * path[row] + 1) + cancel + draw(rng, 0, 7));
-      }
-    }
-    vectors.push_back(vector);
-  }
+  for (int count = 0; count < plan.vectors; ++count) vectors.push_back(aimed_vector(fields, aims, rng));
   add_context(scenario, build, fields, vectors, rng);
 }
 
@@ -464,5 +499,6 @@ void full_scale_diagonal(Bench* bench, const Options& options) {
   fill(bench, plan, {full_scale_context});
   run_scenario(bench, options, "full_scale_diagonal", 0.1);
 }
+
 
 }  // namespace nks_tb
