@@ -408,6 +408,13 @@ bool run_test(const std::string& name, Bench* bench, const Options& options) {
       {"saturated_order", saturated_order},
       {"near_zero_diagonal", near_zero_diagonal},
       {"full_scale_diagonal", full_scale_diagonal},
+      {"raised_diagonal", raised_diagonal},
+      {"large_diagonal", large_diagonal},
+      {"side_residual", side_residual},
+      {"extreme_s", extreme_s},
+      {"outer_points", outer_points},
+      {"metric_crossing", metric_crossing},
+      {"deep_fallback", deep_fallback},
   };
   auto found = tests.find(name);
   if (found == tests.end()) return false;
