@@ -396,6 +396,7 @@ bool run_test(const std::string& name, Bench* bench, const Options& options) {
       {"bind_lost_tlast", bind_lost_tlast},
       {"bind_mismatch", bind_mismatch},
       {"bind_early", bind_early},
+      {"bind_late_context", bind_late_context},
       {"stale_ring", stale_ring},
       {"stale_slow_context", stale_slow_context},
       {"regs_err", regs_err},

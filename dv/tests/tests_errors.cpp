@@ -464,6 +464,7 @@ void bind_mismatch(Bench* bench, const Options& options) {
 
 void bind_early(Bench* bench, const Options& options) {
   start(bench, options, 0xF);
+  bench->check_vector_ready(true);
   Plan plan(bench);
   int first = plan.context(4);
   int loading = plan.context(3);
@@ -473,27 +474,140 @@ void bind_early(Bench* bench, const Options& options) {
   bench->scenario.vectors[vectors_of(*bench, loading)].after_beats = 1;
   plan.early(waiting, 0);
 
-  // vectors before any context fill the input buffer and wait
+  // no slot is allocated, so vectors wait at the port
   bench->traffic.context_limit = 0;
   bench->run(400);
-  bench->check(bench->sent_vectors() == 2, std::to_string(bench->sent_vectors()) +
-                                               " vectors accepted before any context, the input buffer holds 2");
+  bench->check(bench->sent_vectors() == 0,
+               std::to_string(bench->sent_vectors()) + " vectors accepted before any context");
   bench->check(bench->received_vectors() == 0 && !bench->llr_valid(), "a beat left before any context arrived");
-  expect_status(bench, status_value(8, 64, true), "vectors waiting before any context", false);
+  expect_status(bench, kStatusIdle, "vectors offered before any context", false);
   if (!run_phase(bench, 1)) return;
 
-  // a vector waiting while its slot loads slowly
+  // a vector bound to its slot while the slot loads slowly
   bench->traffic.ctx_valid = 0.05;
   bench->traffic.vector_limit = vectors_of(*bench, waiting);
   if (!run_phase(bench, 2)) return;
   bench->traffic.ctx_valid = options.real("ctx_valid", 0.8);
   bench->traffic.vector_limit = -1;
+  int bound = vectors_of(*bench, loading);
+  bool during = bench->handshake_cycles[bound] <= bench->context_done_cycle[loading];
+  bench->note(std::string("the first vector of a slowly loaded context was accepted ") +
+              (during ? "while its slot was LOADING" : "after its slot opened"));
 
-  // vectors waiting with every slot closed
+  // every slot closed, the next vector waits at the port
   bench->run(300);
+  bench->check(bench->sent_vectors() == vectors_of(*bench, waiting),
+               std::to_string(bench->sent_vectors() - vectors_of(*bench, waiting)) +
+                   " vectors accepted while every slot was closed");
   bench->check(bench->received_vectors() == vectors_of(*bench, waiting), "a vector left before its context arrived");
-  run_phase(bench, -1);
-  finish(bench, 0, kStatusIdle, 0, "bind_early");
+  if (!run_phase(bench, -1)) return;
+
+  // a foreign vector offered while the oldest slot loads matches nothing, and the
+  // context with its tag, allocated later, does not take it
+  int slow = plan.context(3);
+  int later = plan.context(2);
+  VectorItem foreign = {};
+  for (int16_t& value : foreign.z) value = static_cast<int16_t>(bench->rng());
+  foreign.tag = bench->scenario.contexts[later].fields.tag;
+  foreign.context = slow;
+  foreign.after_beats = 1;
+  std::vector<VectorItem>& vectors = bench->scenario.vectors;
+  int foreign_index = vectors_of(*bench, slow);
+  vectors.insert(vectors.begin() + foreign_index, foreign);
+  bench->scenario.contexts[later].after_vectors = foreign_index + 1;
+  double normal = bench->traffic.ctx_valid;
+  auto pace = [&]() { bench->traffic.ctx_valid = bench->contexts_sent() == slow ? 0.05 : normal; };
+  if (!run_phase(bench, -1, pace)) return;
+  bench->traffic.ctx_valid = normal;
+  bool error = static_cast<size_t>(foreign_index) < bench->beats.size() &&
+               (bench->beats[foreign_index].user & nks::tuser::kError);
+  bench->check(error, "a vector offered while the oldest slot loaded, with the tag of a later context, "
+                      "did not leave as an error vector");
+  bool loading_seen = bench->handshake_cycles[foreign_index] <= bench->context_done_cycle[slow];
+  bench->note(std::string("the foreign vector was accepted ") +
+              (loading_seen ? "while the oldest slot was LOADING" : "after the oldest slot opened"));
+  finish(bench, kErrUnmatched, kStatusIdle, 1, "bind_early");
+}
+
+// A vector that matches no slot at its handshake leaves as an error vector,
+// even when it waits for a credit and the context with its tag arrives before
+// it is admitted.
+void bind_late_context(Bench* bench, const Options& options) {
+  start(bench, options, 0xF);
+  bench->check_vector_ready(true);
+  Plan plan(bench);
+  long errors = 0;
+  std::vector<VectorItem>& vectors = bench->scenario.vectors;
+  const char* names[3] = {"context after the handshake", "context header at the handshake edge",
+                          "context after the handshake, its vector ahead of the open context's last"};
+  for (int variant = 0; variant < 3; ++variant) {
+    std::string name = names[variant];
+    int open = plan.context(nks::kCredits + 2);
+    int late = plan.context(3);
+    plan.context(2);
+
+    // the foreign vector goes in front of the open context's last vector
+    int last = vectors_of(*bench, open + 1) - 1;
+    VectorItem foreign = {};
+    for (int16_t& value : foreign.z) value = static_cast<int16_t>(bench->rng());
+    foreign.tag = bench->scenario.contexts[late].fields.tag;
+    foreign.context = open;
+    vectors.insert(vectors.begin() + last, foreign);
+    int foreign_index = last;
+    if (variant == 2) {
+      int own = vectors_of(*bench, late);
+      VectorItem moved = vectors[own];
+      vectors.erase(vectors.begin() + own);
+      vectors.insert(vectors.begin() + foreign_index + 1, moved);
+    }
+    bench->scenario.contexts[late].after_vectors = variant == 1 ? foreign_index : foreign_index + 1;
+    bench->scenario.contexts[late].at_vector_edge = variant == 1;
+
+    // credits run out with the LLR stream stalled
+    bench->traffic.llr_ready = 0.0;
+    bench->traffic.ctx_valid = 1.0;
+    bench->traffic.vec_valid = 1.0;
+    bench->traffic.context_limit = late + 1;
+    long stop = bench->cycle() + 2000;
+    while (bench->cycle() < stop && !bench->hung() &&
+           !(bench->sent_vectors() > foreign_index && bench->contexts_sent() > late)) {
+      bench->step();
+    }
+    bench->run(100);
+    bench->check(bench->sent_vectors() == foreign_index + 1 && bench->contexts_sent() == late + 1,
+                 name + ": " + std::to_string(bench->sent_vectors()) + " vectors and " +
+                     std::to_string(bench->contexts_sent()) + " contexts accepted with the LLR stream stalled");
+    bool slverr = false;
+    uint32_t status = bench->apb_read(reg::kStatus, &slverr, false);
+    bench->check(((status >> 8) & 0x7F) == 0, name + ": STATUS reads " + hex(status) + " with credits expected out");
+    long handshake = bench->handshake_cycles.size() > static_cast<size_t>(foreign_index)
+                         ? bench->handshake_cycles[foreign_index]
+                         : -1;
+    long header = bench->context_first_cycle.size() > static_cast<size_t>(late)
+                      ? bench->context_first_cycle[late]
+                      : -1;
+    bench->note(name + ": vector accepted at cycle " + std::to_string(handshake) + ", header of its context at " +
+                std::to_string(header));
+    if (variant == 1) {
+      bench->check(handshake >= 0 && handshake == header, name + ": the header and the vector missed each other");
+    } else {
+      bench->check(handshake >= 0 && header > handshake, name + ": the header came before the vector");
+    }
+
+    // release the stream and let everything leave
+    bench->traffic.llr_ready = options.real("llr_ready", 0.8);
+    bench->traffic.ctx_valid = options.real("ctx_valid", 0.8);
+    bench->traffic.vec_valid = options.real("vec_valid", 0.8);
+    if (!run_phase(bench, -1)) return;
+    bool error = static_cast<size_t>(foreign_index) < bench->beats.size() &&
+                 (bench->beats[foreign_index].user & nks::tuser::kError);
+    bench->check(error, name + ": the foreign vector did not leave as an error vector");
+    errors += variant == 2 ? 2 : 1;
+    expect_errors(bench, errors, name);
+    expect_err(bench, variant == 2 ? kErrStale | kErrUnmatched : kErrUnmatched, name);
+    clear_err(bench);
+  }
+  finish(bench, 0, kStatusIdle, errors, "bind_late_context");
 }
 
 // a slot closed as stale with no vector in flight must still be freed

@@ -10,6 +10,7 @@ void bind_lost_context(Bench* bench, const Options& options);
 void bind_lost_tlast(Bench* bench, const Options& options);
 void bind_mismatch(Bench* bench, const Options& options);
 void bind_early(Bench* bench, const Options& options);
+void bind_late_context(Bench* bench, const Options& options);
 void stale_ring(Bench* bench, const Options& options);
 void stale_slow_context(Bench* bench, const Options& options);
 void regs_err(Bench* bench, const Options& options);
