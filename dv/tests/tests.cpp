@@ -276,6 +276,7 @@ void throughput(Bench* bench, const Options& options) {
   bench->traffic.ctx_valid = 1.0;
   bench->traffic.vec_valid = 1.0;
   bench->traffic.llr_ready = options.real("llr_ready", 1.0);
+  bench->traffic.ctx_pause = static_cast<int>(options.number("ctx_pause", 0));
   RandomSpec spec = spec_from(*bench, options);
   add_random_contexts(&bench->scenario, bench->build, spec, &bench->rng,
                       static_cast<int>(options.number("contexts", 40)));
@@ -294,9 +295,11 @@ void throughput(Bench* bench, const Options& options) {
   }
   long span = cycles[last] - cycles[first];
   double interval = static_cast<double>(span) / (last - first);
+  bool ahead = !bench->traffic.serial_host && bench->traffic.ctx_pause == 0;
   std::printf("throughput: %.3f cycles per vector over %d vectors%s\n", interval, last - first,
-              bench->traffic.serial_host ? " with a serializing host" : "");
-  if (!bench->traffic.serial_host) {
+              bench->traffic.serial_host ? " with a serializing host"
+                                         : ahead ? " with contexts sent ahead" : " with random context pauses");
+  if (ahead) {
     bench->check(span <= 4L * (last - first) + 8,
                  "admission slower than one vector every four cycles (" + std::to_string(interval) + ")");
   }
