@@ -52,7 +52,7 @@ class Context:
 def llr_scaling(scale, sigma2, diagonal, llr_target):
     """Pick nvr and shift so a typical nearest-neighbour LLR lands near llr_target.
 
-    A metric step on the grid is 64/scale^2 in channel units, and the true
+    A metric unit is 64 squared R LSBs, 64/scale^2 in channel units, and the true
     max-log LLR is the distance difference over 2 sigma^2.  The gain puts the
     LLR of a neighbour at distance 2 R_jj, with R_jj the median active
     diagonal, at llr_target.
