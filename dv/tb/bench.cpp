@@ -339,12 +339,13 @@ void Bench::sample_and_clock() {
   }
   // slot states before this edge
   if (vector_ready_rule_ && running && sampled_vec_ready_) {
-    bool taking = false;
+    // the model keeps a slot closed while loading as kClosed
+    bool open = false;
     for (int slot = 0; slot < nks::kSlots; ++slot) {
       nks::Model::SlotState state = model.slot_state(slot);
-      taking = taking || state == nks::Model::SlotState::kLoading || state == nks::Model::SlotState::kOpen;
+      open = open || state == nks::Model::SlotState::kLoading || state == nks::Model::SlotState::kOpen;
     }
-    if (!taking && vector_ready_faults_++ == 0) check(false, "vec_tready high while no slot is LOADING or OPEN");
+    if (!open && vector_ready_faults_++ == 0) check(false, "vec_tready high while no slot is open");
   }
 
   // A vector binds on the slot states at the start of its cycle, so it goes to
@@ -690,7 +691,7 @@ void Bench::report_stats(const std::string& name) const {
               name.c_str(), handshakes_, received_, discarded_, fallbacks, saturated, errors, cycle_);
   std::printf("%s: up to %d contexts loaded ahead of the vector stream\n", name.c_str(), most_ahead_);
   if (vector_ready_faults_ > 0) {
-    std::printf("%s: vec_tready high in %ld cycles while no slot was LOADING or OPEN\n", name.c_str(),
+    std::printf("%s: vec_tready high in %ld cycles while no slot was open\n", name.c_str(),
                 vector_ready_faults_);
   }
   if (!latencies.empty()) {

@@ -115,7 +115,7 @@ class Bench {
   void set_watchdog(long cycles) { watchdog_limit_ = cycles; }
   void set_cycle_limit(long cycles) { cycle_limit_ = cycles; }
   void check_irq_quiet(bool on) { irq_quiet_ = on; }
-  // vec_tready must be low while the model has no slot LOADING or OPEN
+  // vec_tready must be low while the model has no open slot
   void check_vector_ready(bool on) { vector_ready_rule_ = on; }
   bool hung() const { return hung_; }
   bool verbose = false;

@@ -492,7 +492,7 @@ void bind_early(Bench* bench, const Options& options) {
   int bound = vectors_of(*bench, loading);
   bool during = bench->handshake_cycles[bound] <= bench->context_done_cycle[loading];
   bench->note(std::string("the first vector of a slowly loaded context was accepted ") +
-              (during ? "while its slot was LOADING" : "after its slot opened"));
+              (during ? "while its slot was loading" : "after its slot was loaded"));
 
   // every slot closed, the next vector waits at the port
   bench->run(300);
@@ -525,7 +525,7 @@ void bind_early(Bench* bench, const Options& options) {
                       "did not leave as an error vector");
   bool loading_seen = bench->handshake_cycles[foreign_index] <= bench->context_done_cycle[slow];
   bench->note(std::string("the foreign vector was accepted ") +
-              (loading_seen ? "while the oldest slot was LOADING" : "after the oldest slot opened"));
+              (loading_seen ? "while the oldest slot was loading" : "after the oldest slot was loaded"));
   finish(bench, kErrUnmatched, kStatusIdle, 1, "bind_early");
 }
 
