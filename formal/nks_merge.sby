@@ -1,6 +1,7 @@
-# one merge unit at K max 2, parents from a slicer model with QPSK or 16-QAM rows
+# one merge unit at K max 2, parents from a slicer model with QPSK or 16-QAM rows,
+# diagonals of 16 to 19 and exact residuals
 # order: survivors sorted, none after an empty slot, the first is the smallest child,
-# at most K; bounded, BMC to depth 20
+# at most K; bounded, BMC to depth 20 (about six minutes here)
 # banks: one bank retires at a time, fills land in a free bank; unbounded (abc pdr)
 # cover: two live survivors, a saturated survivor, equal metrics
 
@@ -15,10 +16,12 @@ order: depth 20
 banks: mode prove
 cover: mode cover
 cover: depth 12
-timeout 400
+order: timeout 600
+banks: timeout 400
+cover: timeout 400
 
 [engines]
-order: smtbmc bitwuzla
+order: abc bmc3
 banks: abc pdr
 cover: smtbmc bitwuzla
 

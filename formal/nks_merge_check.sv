@@ -9,8 +9,8 @@ module nks_merge_check
     input logic start,
     input logic parent_live,
     input metric_t parent_metric,
-    input logic signed [5:0] parent_b,
-    input logic [1:0] row_grid,
+    input logic signed [6:0] parent_b,
+    input logic [1:0] row_diag,
     input logic wide,
     input logic [K_W-1:0] tok_k,
     input metric_t tok_thr,
@@ -21,7 +21,7 @@ module nks_merge_check
   localparam int ROW = 0;
   localparam int BURST_W = $clog2(K_MAX + 1);
   localparam int SMALL_W = 16;
-  localparam nks_side_t SIDE_DEAD = '{live: 1'b0, sym: '0, e2: SQ_SAT, diff: SQ_SAT};
+  localparam nks_side_t SIDE_DEAD = '{live: 1'b0, sym: '0, w: WIDE_SAT, diff: WIDE_SAT};
 
   typedef logic signed [SMALL_W-1:0] small_t;
 
@@ -50,8 +50,8 @@ module nks_merge_check
       burst_q <= (slot_rank == RANK_W'(K_MAX - 1)) ? '0 : BURST_W'(slot_rank + 1'b1);
   end
 
-  // expand model: the nearest grid points on each side of b, as in the slicer
-  small_t grid;
+  // expand model: the nearest points on each side of b, as in the slicer
+  small_t diag;
   small_t max_sym;
   small_t lo_sym;
   small_t hi_sym;
@@ -65,7 +65,7 @@ module nks_merge_check
   nks_kids_t kids;
   nks_tok_t tok;
 
-  assign grid = small_t'(row_grid == '0 ? 2'd1 : row_grid);
+  assign diag = small_t'(DIAG_MIN) + small_t'(row_diag);
   assign max_sym = wide ? small_t'(3) : small_t'(1);
 
   always_comb begin
@@ -75,7 +75,7 @@ module nks_merge_check
     hi_sym = '0;
     for (int s = -3; s <= 3; s += 2) begin
       if (small_t'(s) >= -max_sym && small_t'(s) <= max_sym) begin
-        if (grid * small_t'(s) <= small_t'(parent_b)) begin
+        if (diag * small_t'(s) <= small_t'(parent_b)) begin
           lo_any = 1'b1;
           lo_sym = small_t'(s);
         end else if (!hi_any) begin
@@ -84,31 +84,34 @@ module nks_merge_check
         end
       end
     end
-    lo_offset = small_t'(parent_b) - grid * lo_sym;
-    hi_offset = grid * hi_sym - small_t'(parent_b);
+    lo_offset = small_t'(parent_b) - diag * lo_sym;
+    hi_offset = diag * hi_sym - small_t'(parent_b);
   end
 
-  function automatic nks_side_t side(logic live, small_t sym, small_t offset, small_t grid_step);
+  function automatic nks_side_t side(logic live, small_t sym, small_t offset, small_t diagonal,
+                                     metric_t parent);
     nks_side_t result;
     small_t next;
-    next = offset + 2 * grid_step;
+    small_t square;
+    next = offset + small_t'(2) * diagonal;
+    square = offset * offset;
     result.live = live;
     result.sym = sym_t'(sym);
-    result.e2 = sq_t'(offset * offset);
-    result.diff = sq_t'(next * next - offset * offset);
+    result.w = wide_add(metric_wide(parent), wide_t'(square));
+    result.diff = wide_t'(next * next - square);
     return live ? result : SIDE_DEAD;
   endfunction
 
   always_comb begin
-    side_lo = side(parent_live && lo_any, lo_sym, lo_offset, grid);
-    side_hi = side(parent_live && hi_any, hi_sym, hi_offset, grid);
-    lo_first = side_lo.live && (!side_hi.live || side_lo.e2 <= side_hi.e2);
+    side_lo = side(parent_live && lo_any, lo_sym, lo_offset, diag, parent_metric);
+    side_hi = side(parent_live && hi_any, hi_sym, hi_offset, diag, parent_metric);
+    lo_first = side_lo.live && (!side_hi.live || lo_offset <= hi_offset);
     kids = '0;
-    kids.key = metric_add(parent_metric, lo_first ? side_lo.e2 : side_hi.e2);
+    kids.key = wide_metric(lo_first ? side_lo.w : side_hi.w);
     kids.key_lo = lo_first;
     kids.lo = side_lo;
     kids.hi = side_hi;
-    kids.step = sq_t'(8 * grid * grid);
+    kids.step = wide_t'(small_t'(8) * diag * diag);
     kids.max_sym = sym_t'(max_sym);
     kids.node.valid = slot_valid;
     kids.node.first = slot_first;
