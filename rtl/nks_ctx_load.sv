@@ -41,8 +41,9 @@ module nks_ctx_load
   localparam int MAP_W = 8;
   localparam int ROW_W = $clog2(MAX_LEVELS);
   localparam int MULT_BITS = $clog2(NUM_MULT) + 1;
-  localparam int HALF_W = RG_W / 2;
-  localparam int SQUARE_W = 2 * RG_W;
+  localparam int LOW_W = 8;
+  localparam int HIGH_W = DIAG_W - LOW_W;
+  localparam int SQUARE_W = 2 * DIAG_W;
   localparam int PROD_W = ALPHA_W + FRAC_W;
   localparam int CLIP_MAX = 127;
   localparam int MOD_MAX = 4;
@@ -172,10 +173,10 @@ module nks_ctx_load
   localparam col_map_t COL_ENTRY = col_entry_map();
 
   // constant multiples by shifted adds
-  function automatic mult_t grid_multiple(logic [RG_W-1:0] rg, int k);
+  function automatic mult_t diag_multiple(logic [DIAG_W-1:0] diag, int k);
     mult_t value;
     value = '0;
-    for (int b = 0; b < MULT_BITS; b++) if (k[b]) value = value + (mult_t'(rg) << b);
+    for (int b = 0; b < MULT_BITS; b++) if (k[b]) value = value + (mult_t'(diag) << b);
     return value;
   endfunction
 
@@ -321,14 +322,16 @@ module nks_ctx_load
     end
   end
 
-  // diagonal grid step and sign check
+  // diagonal entries, sign check and raise
   logic [DIAG_UNITS-1:0] diag_valid;
+  logic [DIAG_UNITS-1:0] diag_active;
+  logic [DIAG_UNITS-1:0] diag_negative;
+  logic [DIAG_UNITS-1:0] diag_raise;
   logic [ROW_W-1:0] diag_row[DIAG_UNITS];
   rval_t diag_value[DIAG_UNITS];
   logic diag_bad;
 
   always_comb begin
-    diag_bad = 1'b0;
     for (int u = 0; u < DIAG_UNITS; u++) begin
       diag_valid[u] = 1'b0;
       diag_row[u]   = '0;
@@ -340,26 +343,24 @@ module nks_ctx_load
           diag_value[u] = entry[int'(DIAG_LANE[j])];
         end
       end
-      if (diag_valid[u] && diag_value[u] < 0 && {1'b0, diag_row[u]} < {hdr_layers_q, 1'b0}) begin
-        diag_bad = 1'b1;
-      end
+      diag_active[u] = diag_valid[u] && {1'b0, diag_row[u]} < {hdr_layers_q, 1'b0};
+      diag_negative[u] = diag_value[u] < 0;
+      diag_raise[u] = diag_value[u] < rval_t'(DIAG_MIN);
     end
   end
 
-  localparam int GRID_HALF = 1 << (GRID_SHIFT - 1);
-  localparam rval_t RG_ROUND_LOW = rval_t'(3 << (GRID_SHIFT - 1));
-  localparam rval_t RG_ROUND_HIGH = rval_t'((1 << (R_W - 1)) - 1 - GRID_HALF);
+  assign diag_bad = |(diag_active & diag_negative);
 
   logic [DIAG_UNITS-1:0] d1_valid_q;
   logic [ROW_W-1:0] d1_row_q[DIAG_UNITS];
   logic [SLOT_W-1:0] d1_slot_q[DIAG_UNITS];
-  logic [RG_W-1:0] d1_rg_q[DIAG_UNITS];
+  logic [DIAG_W-1:0] d1_diag_q[DIAG_UNITS];
   logic [DIAG_UNITS-1:0] d2_valid_q;
   logic [ROW_W-1:0] d2_row_q[DIAG_UNITS];
   logic [SLOT_W-1:0] d2_slot_q[DIAG_UNITS];
-  logic [2*HALF_W-1:0] d2_high_q[DIAG_UNITS];
-  logic [2*HALF_W-1:0] d2_cross_q[DIAG_UNITS];
-  logic [2*HALF_W-1:0] d2_low_q[DIAG_UNITS];
+  logic [2*HIGH_W-1:0] d2_high_q[DIAG_UNITS];
+  logic [HIGH_W+LOW_W-1:0] d2_cross_q[DIAG_UNITS];
+  logic [2*LOW_W-1:0] d2_low_q[DIAG_UNITS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -371,34 +372,32 @@ module nks_ctx_load
     end
   end
 
-  // rg = R rounded to the grid and held to 1..4095, then rg^2 from three half-width products
+  // r^2 from three part products, summed as the step is written
   always_ff @(posedge clk) begin
     for (int u = 0; u < DIAG_UNITS; u++) begin
-      d1_row_q[u]  <= diag_row[u];
-      d1_slot_q[u] <= beat_slot_q;
-      if (diag_value[u] < RG_ROUND_LOW) d1_rg_q[u] <= RG_W'(1);
-      else if (diag_value[u] > RG_ROUND_HIGH) d1_rg_q[u] <= '1;
-      else d1_rg_q[u] <= RG_W'((diag_value[u] + rval_t'(GRID_HALF)) >>> GRID_SHIFT);
+      d1_row_q[u]   <= diag_row[u];
+      d1_slot_q[u]  <= beat_slot_q;
+      d1_diag_q[u]  <= diag_raise[u] ? DIAG_W'(DIAG_MIN) : diag_value[u][DIAG_W-1:0];
 
       d2_row_q[u]   <= d1_row_q[u];
       d2_slot_q[u]  <= d1_slot_q[u];
-      d2_high_q[u]  <= d1_rg_q[u][RG_W-1:HALF_W] * d1_rg_q[u][RG_W-1:HALF_W];
-      d2_cross_q[u] <= d1_rg_q[u][RG_W-1:HALF_W] * d1_rg_q[u][HALF_W-1:0];
-      d2_low_q[u]   <= d1_rg_q[u][HALF_W-1:0] * d1_rg_q[u][HALF_W-1:0];
+      d2_high_q[u]  <= d1_diag_q[u][DIAG_W-1:LOW_W] * d1_diag_q[u][DIAG_W-1:LOW_W];
+      d2_cross_q[u] <= d1_diag_q[u][DIAG_W-1:LOW_W] * d1_diag_q[u][LOW_W-1:0];
+      d2_low_q[u]   <= d1_diag_q[u][LOW_W-1:0] * d1_diag_q[u][LOW_W-1:0];
     end
   end
 
   mult_t [NUM_MULT-1:0] diag_mult[DIAG_UNITS];
-  sq_t diag_step[DIAG_UNITS];
+  step_t diag_step[DIAG_UNITS];
 
   always_comb begin
     logic [SQUARE_W-1:0] square;
     for (int u = 0; u < DIAG_UNITS; u++) begin
-      for (int k = 0; k < NUM_MULT; k++) diag_mult[u][k] = grid_multiple(d1_rg_q[u], k + 1);
+      for (int k = 0; k < NUM_MULT; k++) diag_mult[u][k] = diag_multiple(d1_diag_q[u], k + 1);
 
-      square = (SQUARE_W'(d2_high_q[u]) << (2 * HALF_W)) + (SQUARE_W'(d2_cross_q[u]) << (HALF_W + 1))
+      square = (SQUARE_W'(d2_high_q[u]) << (2 * LOW_W)) + (SQUARE_W'(d2_cross_q[u]) << (LOW_W + 1))
           + SQUARE_W'(d2_low_q[u]);
-      diag_step[u] = square >= SQUARE_W'(1) << (METRIC_W - 3) ? SQ_SAT : SQ_W'(square) << 3;
+      diag_step[u] = STEP_W'(square) << 3;
     end
   end
 
@@ -552,7 +551,7 @@ module nks_ctx_load
 
   // table storage, written only while the slot loads
   mult_t [NUM_MULT-1:0] mult_q[SLOTS][LEVELS];
-  sq_t step_q[SLOTS][LEVELS];
+  step_t step_q[SLOTS][LEVELS];
   logic [COEF_W-1:0] coef_q[SLOTS][LEVELS];
   sub_t [NUM_ODD-1:0] sub_q[SLOTS][LEVELS];
   rval_t col_q[SLOTS][OFF_MAX];
@@ -675,6 +674,34 @@ module nks_ctx_load
     slot_stable_after_loading :
     assert property (@(posedge clk) disable iff (!rst_n)
       !writable_q[s] |-> slot_q[s] == slot_last_q[s]);
+  end
+
+  // raised diagonal and exact multiples
+  logic [DIAG_W-1:0] d2_diag_q[DIAG_UNITS];
+
+  always_ff @(posedge clk) d2_diag_q <= d1_diag_q;
+
+  for (genvar u = 0; u < DIAG_UNITS; u++) begin : g_diag_check
+    logic multiples_exact;
+    logic step_exact;
+
+    always_comb begin
+      multiples_exact = 1'b1;
+      for (int k = 0; k < NUM_MULT; k++) begin
+        if (int'(diag_mult[u][k]) != int'(d1_diag_q[u]) * (k + 1)) multiples_exact = 1'b0;
+      end
+      step_exact = 64'(diag_step[u]) == 64'(8) * 64'(d2_diag_q[u]) * 64'(d2_diag_q[u]);
+    end
+
+    diagonal_raised :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      d1_valid_q[u] |-> d1_diag_q[u] >= DIAG_W'(DIAG_MIN));
+
+    multiples_match_diagonal :
+    assert property (@(posedge clk) disable iff (!rst_n) d1_valid_q[u] |-> multiples_exact);
+
+    step_matches_diagonal :
+    assert property (@(posedge clk) disable iff (!rst_n) d2_valid_q[u] |-> step_exact);
   end
 
 `endif

@@ -6,12 +6,16 @@ module nks_cover_load
     input logic accept_en,
     input logic ctx_tvalid,
     input logic first,
-    input logic alloc_free
+    input logic alloc_free,
+    input logic raised
 );
 
   ring_full :
   cover property (@(posedge clk) disable iff (!rst_n)
     accept_en && ctx_tvalid && first && !alloc_free);
+
+  raised_diagonal :
+  cover property (@(posedge clk) disable iff (!rst_n) raised);
 
 endmodule
 
@@ -21,5 +25,6 @@ bind nks_ctx_load nks_cover_load u_cover_load (
     .accept_en(accept_en_i),
     .ctx_tvalid(ctx_tvalid),
     .first(first),
-    .alloc_free(alloc_free_i)
+    .alloc_free(alloc_free_i),
+    .raised(|(diag_active & diag_raise & ~diag_negative))
 );
