@@ -24,14 +24,14 @@ module nks_babai
   localparam int POINTS = 2 * NUM_ODD;
   localparam int MIDS = POINTS - 1;
   localparam int CENTRE = NUM_ODD - 1;
-  localparam int SQUARE_IN = RG_W + 1;
+  localparam int SQUARE_IN = DIAG_W + 1;
   localparam int TOTAL_W = METRIC_W + 2;
   localparam int PRODUCT_W = TOTAL_W + COEF_W;
-  localparam int WIDE = PRODUCT_W + 2;
+  localparam int CSA_W = PRODUCT_W + 2;
   localparam int PARTS = 2 * COEF_W;
 
   typedef logic signed [E_W-1:0] err_t;
-  typedef logic [WIDE-1:0] wide_t;
+  typedef logic [CSA_W-1:0] csa_t;
   typedef logic [PRODUCT_W-1:0] product_t;
 
   typedef struct packed {
@@ -51,8 +51,8 @@ module nks_babai
     metric_t [LEVELS-1:0] distance;
     err_t e;
     err_t e_last;
-    sq_t e2;
-    sq_t e2_last;
+    metric_t inc;
+    metric_t inc_last;
   } stage_t;
 
   typedef struct packed {
@@ -61,9 +61,9 @@ module nks_babai
     logic  fix;
   } partial_t;
 
-  function automatic logic [1:0][WIDE-1:0] csa(wide_t a, wide_t b, wide_t c, logic fix);
-    logic [WIDE-2:0] majority;
-    majority = (WIDE - 1)'((a & b) | (a & c) | (b & c));
+  function automatic logic [1:0][CSA_W-1:0] csa(csa_t a, csa_t b, csa_t c, logic fix);
+    logic [CSA_W-2:0] majority;
+    majority = (CSA_W - 1)'((a & b) | (a & c) | (b & c));
     return {majority, fix, a ^ b ^ c};
   endfunction
 
@@ -104,8 +104,8 @@ module nks_babai
     sval_t base;
     logic [2:0][S_W-1:0] term;
     logic [2:0] negate;
-    logic [1:0][WIDE-1:0] first;
-    logic [1:0][WIDE-1:0] second;
+    logic [1:0][CSA_W-1:0] first;
+    logic [1:0][CSA_W-1:0] second;
     partial_t result;
 
     base   = sval_t'(r);
@@ -121,8 +121,8 @@ module nks_babai
     end
 
     // a negated term is its complement plus one, and each +1 rides in a free carry bit
-    first = csa(wide_t'(sval_t'(term[0])), wide_t'(sval_t'(term[1])), wide_t'(value), negate[0]);
-    second = csa(first[0], first[1], wide_t'(sval_t'(term[2])), negate[1]);
+    first = csa(csa_t'(sval_t'(term[0])), csa_t'(sval_t'(term[1])), csa_t'(value), negate[0]);
+    second = csa(first[0], first[1], csa_t'(sval_t'(term[2])), negate[1]);
     result.sum = sval_t'(second[0]);
     result.carry = sval_t'(second[1]);
     result.fix = negate[2];
@@ -154,27 +154,33 @@ module nks_babai
     return value.sum + value.carry + sval_t'(value.fix);
   endfunction
 
-  // only |e| <= 4096 can stay below the metric ceiling
-  function automatic sq_t square(err_t e);
+  // floor(e^2 / 64), where any |e| of 2^15 or more saturates
+  function automatic metric_t increment(err_t e);
     logic signed [SQUARE_IN-1:0] narrow;
-    logic signed [SQ_W-1:0] product;
+    logic [2*DIAG_W-1:0] square;
     logic fits;
     narrow = e[SQUARE_IN-1:0];
-    fits = e[E_W-1:SQUARE_IN-1] == '0 || e[E_W-1:SQUARE_IN-1] == '1;
-    product = narrow * narrow;
-    return fits ? sq_t'(product) : SQ_SAT;
+    fits   = e[E_W-1:SQUARE_IN-1] == '0 || (e[E_W-1:SQUARE_IN-1] == '1 && e[SQUARE_IN-2:0] != '0);
+    square = (2 * DIAG_W)'(narrow * narrow);
+    return fits ? METRIC_W'(square >> METRIC_SHIFT) : METRIC_MAX;
+  endfunction
+
+  function automatic metric_t metric_sum(metric_t a, metric_t b);
+    logic [METRIC_W:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return sum[METRIC_W] ? METRIC_MAX : sum[METRIC_W-1:0];
   endfunction
 
   // coef * (sum + carry) as a carry-save pair, partial products reduced by a 3:2 tree
   function automatic logic [1:0][PRODUCT_W-1:0] scale(
       logic [COEF_W-1:0] coef, logic [TOTAL_W-1:0] sum, logic [TOTAL_W-1:0] carry);
-    wide_t part[PARTS];
+    csa_t part[PARTS];
     int count;
     int groups;
     int rest;
     for (int b = 0; b < COEF_W; b++) begin
-      part[2*b]   = coef[b] ? wide_t'(sum) << b : '0;
-      part[2*b+1] = coef[b] ? wide_t'(carry) << b : '0;
+      part[2*b]   = coef[b] ? csa_t'(sum) << b : '0;
+      part[2*b+1] = coef[b] ? csa_t'(carry) << b : '0;
     end
     count = PARTS;
     for (int level = 0; level < PARTS; level++) begin
@@ -406,12 +412,12 @@ module nks_babai
       end
       if (c == LEVELS) stage_d[c].e_last = row_e[0];
 
-      if (HAS_SQUARE) stage_d[c].e2 = square(stage[c].e);
-      if (c == LEVELS + 1) stage_d[c].e2_last = square(stage[c].e_last);
+      if (HAS_SQUARE) stage_d[c].inc = increment(stage[c].e);
+      if (c == LEVELS + 1) stage_d[c].inc_last = increment(stage[c].e_last);
 
       if (HAS_ADD) begin
         stage_d[c].distance[ADD_ROW] =
-            metric_add(HAS_ABOVE ? stage[c].distance[ABOVE_ROW] : '0, stage[c].e2);
+            metric_sum(HAS_ABOVE ? stage[c].distance[ABOVE_ROW] : '0, stage[c].inc);
       end
     end
   end
@@ -436,7 +442,7 @@ module nks_babai
   end
 
   // C and the coef * C products, kept in carry-save form until the last cycle
-  logic [1:0][WIDE-1:0] total_cs;
+  logic [1:0][CSA_W-1:0] total_cs;
   logic [TOTAL_W-1:0] total;
   logic total_sat;
   product_t [LEVELS-1:0] product_sum_d;
@@ -445,13 +451,13 @@ module nks_babai
   metric_t [LEVELS-1:0] distance_d;
 
   always_comb begin
-    total_cs = csa(wide_t'(stage[LAST].distance[2]), wide_t'(stage[LAST].e2),
-                   wide_t'(stage[LAST].e2_last), 1'b0);
+    total_cs = csa(csa_t'(stage[LAST].distance[2]), csa_t'(stage[LAST].inc),
+                   csa_t'(stage[LAST].inc_last), 1'b0);
     total = TOTAL_W'(total_cs[0]) + TOTAL_W'(total_cs[1]);
     total_sat = total > TOTAL_W'(METRIC_MAX);
 
     distance_d = stage[LAST].distance;
-    distance_d[1] = metric_add(stage[LAST].distance[2], stage[LAST].e2);
+    distance_d[1] = metric_sum(stage[LAST].distance[2], stage[LAST].inc);
     distance_d[0] = total_sat ? METRIC_MAX : total[METRIC_W-1:0];
 
     for (int j = 0; j < LEVELS; j++) begin
@@ -487,7 +493,14 @@ module nks_babai
     end
   end
 
-  // thresholds: max(D, coef * C / 64) with the compare taken from the carry-save pair
+  // threshold floor F per row, never below the Babai partial distance D
+  metric_t [LEVELS-1:0] thr_floor;
+
+  always_comb begin
+    for (int j = 0; j < LEVELS; j++) thr_floor[j] = tail_distance_q[j];
+  end
+
+  // thresholds: max(F, coef * C / 64) with the compare taken from the carry-save pair
   metric_t [LEVELS-1:0] thr;
 
   always_comb begin
@@ -495,8 +508,8 @@ module nks_babai
       product_t left;
       product_t right;
       logic [PRODUCT_W-ALPHA_FRAC-1:0] quotient;
-      logic [1:0][WIDE-1:0] gap_cs;
-      wide_t gap;
+      logic [1:0][CSA_W-1:0] gap_cs;
+      csa_t gap;
       logic over;
       logic under;
 
@@ -505,14 +518,13 @@ module nks_babai
       quotient = (PRODUCT_W - ALPHA_FRAC)'((left + right) >> ALPHA_FRAC);
       over = quotient[PRODUCT_W-ALPHA_FRAC-1:METRIC_W] != '0;
 
-      // 64 * D - product - 1 >= 0 exactly when floor(product / 64) < D
-      gap_cs =
-          csa(wide_t'(tail_distance_q[j]) << ALPHA_FRAC, ~wide_t'(left), ~wide_t'(right), 1'b1);
+      // 64 * F - product - 1 >= 0 exactly when floor(product / 64) < F
+      gap_cs = csa(csa_t'(thr_floor[j]) << ALPHA_FRAC, ~csa_t'(left), ~csa_t'(right), 1'b1);
       gap = gap_cs[0] + gap_cs[1];
-      under = !gap[WIDE-1];
+      under = !gap[CSA_W-1];
 
       if (!prune_q || !active_q[j] || tail_meta_q.err || over) thr[j] = METRIC_MAX;
-      else if (under) thr[j] = tail_distance_q[j];
+      else if (under) thr[j] = thr_floor[j];
       else thr[j] = quotient[METRIC_W-1:0];
     end
   end
@@ -616,6 +628,35 @@ module nks_babai
   // the floor at D keeps the last row's threshold at or above C
   a_thr_floor :
   assert property (tok_o.valid |-> tok_o.thr[0] >= tok_o.c);
+
+  // increments against a wide square
+  function automatic metric_t increment_model(err_t e);
+    longint square;
+    square = (longint'(e) * longint'(e)) >>> METRIC_SHIFT;
+    return square > longint'(METRIC_MAX) ? METRIC_MAX : METRIC_W'(square);
+  endfunction
+
+  for (genvar c = 0; c < LAST; c++) begin : g_inc_check
+    if (LEVELS - c + 2 >= 1 && LEVELS - c + 2 < LEVELS) begin : g_row
+      a_inc_exact :
+      assert property (valid[c] |-> stage_d[c].inc == increment_model(stage[c].e));
+    end
+    if (c == LEVELS + 1) begin : g_last
+      a_inc_last_exact :
+      assert property (valid[c] |-> stage_d[c].inc_last == increment_model(stage[c].e_last));
+    end
+  end
+
+  // partial distances never fall with depth, and the floor never drops below them
+  for (genvar j = 0; j < LEVELS; j++) begin : g_distance_check
+    if (j < LEVELS - 1) begin : g_order
+      a_distance_order :
+      assert property (tail_valid_q |-> tail_distance_q[j] >= tail_distance_q[j+1]);
+    end
+
+    a_floor_at_distance :
+    assert property (tail_valid_q |-> thr_floor[j] >= tail_distance_q[j]);
+  end
 `endif
 
 endmodule

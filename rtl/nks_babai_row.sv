@@ -99,27 +99,27 @@ module nks_babai_row
   assign col_o  = row.col;
   assign skip_o = row.skip;
 
-  // slicer against the midpoints rg * 2u
-  logic signed [E_W-1:0] bg;
+  // slicer against the exact midpoints r * 2u
+  err_t b;
   logic [MIDS-1:0] above;
   logic [MIDS-1:0] step;
   logic [POINTS-1:0] hot;
 
-  assign bg = E_W'($signed(b_i[S_W-1:GRID_SHIFT]));
+  assign b = {b_i[S_W-1], b_i};
 
-  // Negative midpoints are compared as ~bg < m with a separate test for bg + m == 0, so no
+  // Negative midpoints are compared as ~b < m with a separate test for b + m == 0, so no
   // negated copy of the table is needed and the test stays one comparator deep.
   always_comb begin
     for (int p = 0; p < MIDS; p++) begin
       err_t midpoint;
       if (p > CENTRE) begin
         midpoint = err_t'(row.mult[2*p-MIDS]);
-        above[p] = bg > midpoint;
+        above[p] = b > midpoint;
       end else if (p == CENTRE) begin
-        above[p] = bg > 0;
+        above[p] = b > 0;
       end else begin
         midpoint = err_t'(row.mult[MIDS-2-2*p]);
-        above[p] = (~bg < midpoint) && ((bg ^ midpoint) != ((bg | midpoint) << 1));
+        above[p] = (~b < midpoint) && ((b ^ midpoint) != ((b | midpoint) << 1));
       end
       step[p] = (above[p] || row.below_bottom[p]) && row.below_top[p];
     end
@@ -164,18 +164,18 @@ module nks_babai_row
     end
 
     // error of the decided symbol, the cycle after
-    logic signed [E_W-1:0] late_bg;
+    err_t late_b;
     logic [MAG_W-2:0] late_half;
     err_t late_point;
 
-    assign late_bg = E_W'($signed(late_b_i[S_W-1:GRID_SHIFT]));
+    assign late_b = {late_b_i[S_W-1], late_b_i};
     assign late_half = (MAG_W - 1)'((late_sym_i[SYM_W-1] ? -late_sym_i : late_sym_i) >> 1);
     assign late_point = err_t'(row.mult[2*late_half]);
 
     always_comb begin
       if (late_sym_i == '0) e_o = '0;
-      else if (late_sym_i[SYM_W-1]) e_o = late_bg + late_point;
-      else e_o = late_bg - late_point;
+      else if (late_sym_i[SYM_W-1]) e_o = late_b + late_point;
+      else e_o = late_b - late_point;
     end
 
   end else begin : g_last
@@ -184,8 +184,8 @@ module nks_babai_row
 
     always_comb begin
       for (int p = 0; p < POINTS; p++) begin
-        if (p > CENTRE) error[p] = bg - err_t'(row.mult[2*p-POINTS]);
-        else error[p] = bg + err_t'(row.mult[MIDS-1-2*p]);
+        if (p > CENTRE) error[p] = b - err_t'(row.mult[2*p-POINTS]);
+        else error[p] = b + err_t'(row.mult[MIDS-1-2*p]);
       end
     end
 
@@ -203,8 +203,7 @@ module nks_babai_row
   end
 
   logic unused_tab;
-  assign unused_tab = ^{tab_i.step, tab_i.mult[NUM_MULT-1], tab_i.coef, b_i[GRID_SHIFT-1:0],
-                        late_b_i[GRID_SHIFT-1:0]};
+  assign unused_tab = ^{tab_i.step, tab_i.mult[NUM_MULT-1], tab_i.coef};
 
 `ifndef SYNTHESIS
   if (ROW < 0 || ROW >= CFG.levels) begin : g_row_check
@@ -227,6 +226,25 @@ module nks_babai_row
   a_sym_range :
   assert property (decide_i |->
       (row.active ? sym_o[0] && int'(mag) < (1 << row.mod) : sym_o == '0));
+
+  // nearest point by the exact residual, a value on a midpoint taking the lower symbol
+  longint value;
+  longint diag;
+  longint symbol;
+  longint outer;
+
+  assign value  = longint'(b);
+  assign diag   = longint'(row.mult[0]);
+  assign symbol = longint'(sym_o);
+  assign outer  = (longint'(1) << row.mod) - 1;
+
+  a_nearest :
+  assert property (decide_i && row.active |->
+      (symbol == -outer || value > diag * (symbol - 1))
+      && (symbol == outer || value <= diag * (symbol + 1)));
+
+  a_diag_raised :
+  assert property (decide_i && row.active |-> row.mult[0] >= mult_t'(DIAG_MIN));
 `endif
 
 endmodule
