@@ -20,56 +20,63 @@ module nks_expand
 );
 
   localparam int POINTS = 2 * NUM_ODD;
-  localparam int MAG_W = E_W - 1;
-  localparam int SQR_W = 2 * MAG_W;
-  localparam int PROD_W = 2 * E_W;
-  localparam int RG2_W = 2 * RG_W;
-  localparam int DIFF_W = SQR_W + 1;
-  localparam logic signed [E_W-1:0] SATURATING_OFFSET = E_W'(1 << (METRIC_W / 2));
+  localparam int HEAD_W = 16;
+  localparam int OPERAND_W = HEAD_W + 2;
+  localparam int SQR_W = 2 * OPERAND_W - 2;
+  localparam int DIFF_W = SQR_W + 2;
+
+  typedef logic signed [OPERAND_W-1:0] operand_t;
+  typedef logic [SQR_W-1:0] sqr_t;
+  typedef logic signed [DIFF_W-1:0] diff_t;
 
   typedef struct packed {
     logic active;
     logic [MOD_W-1:0] mod;
     mult_t [NUM_ODD-1:0] point;
-    sq_t step;
+    step_t step;
   } grid_t;
 
   typedef struct packed {
     logic pass;
     logic lo_any;
     logic hi_any;
+    logic distant;
     sym_t sym_lo;
     sym_t sym_hi;
-    logic signed [E_W-1:0] offset_a;
-    logic signed [E_W-1:0] offset_b;
-    logic [RG_W-1:0] rg;
-    sq_t step;
+    operand_t operand_a;
+    operand_t operand_b;
+    step_t step;
     sym_t max_sym;
   } head_t;
 
   typedef struct packed {
-    logic pass;
-    logic lo_any;
-    logic hi_any;
-    sym_t sym_lo;
-    sym_t sym_hi;
-    logic [SQR_W-1:0] sq_a;
-    logic [SQR_W-1:0] sq_b;
-    logic lo_first;
-    logic [RG2_W-1:0] rg2;
-    sq_t step;
-    sym_t max_sym;
+    logic  pass;
+    logic  lo_any;
+    logic  hi_any;
+    logic  distant;
+    sym_t  sym_lo;
+    sym_t  sym_hi;
+    sqr_t  sq_a;
+    sqr_t  sq_b;
+    logic  lo_first;
+    step_t step;
+    sym_t  max_sym;
   } square_t;
 
-  // upper side offsets stay negative because only their squares are used
-  function automatic logic [SQR_W-1:0] square(logic signed [E_W-1:0] value);
-    logic signed [PROD_W-1:0] wide;
-    wide = PROD_W'(value);
-    return SQR_W'(wide * wide);
+  // upper side operands stay negative because only their squares are used
+  function automatic sqr_t square(operand_t value);
+    logic signed [SQR_W-1:0] product;
+    product = value * value;
+    return product;
   endfunction
 
-  function automatic sq_t clamp_sq(logic [DIFF_W-1:0] value);
-    return (value > DIFF_W'(SQ_SAT)) ? SQ_SAT : value[SQ_W-1:0];
+  function automatic wide_t clamp_square(sqr_t value);
+    return (value >= SQR_W'(WIDE_SAT)) ? WIDE_SAT : value[WIDE_W-1:0];
+  endfunction
+
+  // only the unused difference past a constellation edge can be negative
+  function automatic wide_t clamp_diff(diff_t value);
+    return (value[DIFF_W-1] || value >= DIFF_W'(WIDE_SAT)) ? WIDE_SAT : value[WIDE_W-1:0];
   endfunction
 
   // table slice of the burst
@@ -91,9 +98,10 @@ module nks_expand
   assign grid = tok_i.valid ? grid_in : grid_q;
 
   // stage 1, slicer
-  logic signed [B_W-1:0] bg;
+  logic signed [E_W-1:0] b;
   logic signed [E_W-1:0] offset[POINTS];
   logic [POINTS-1:0] below;
+  logic [POINTS-1:0] fits;
   logic [POINTS-1:0] in_range;
   logic [POINTS-1:0] below_up;
   logic [POINTS-1:0] in_range_up;
@@ -103,12 +111,11 @@ module nks_expand
   logic [POINTS-1:0] hi_head;
   logic lo_any;
   logic hi_any;
-  logic signed [E_W-1:0] offset_lo;
-  logic signed [E_W-1:0] offset_hi;
-  logic signed [E_W-1:0] offset_lo_next;
-  logic signed [E_W-1:0] offset_hi_next;
-  logic signed [E_W-1:0] offset_a;
-  logic signed [E_W-1:0] offset_b;
+  logic distant;
+  operand_t offset_lo;
+  operand_t offset_hi;
+  operand_t offset_lo_next;
+  operand_t offset_hi_next;
   sym_t sym_lo;
   sym_t sym_hi;
   sym_t max_sym;
@@ -116,14 +123,16 @@ module nks_expand
   head_t head_q;
   node_t node_q1;
 
-  assign bg = B_W'(node_i.s[ROW] >>> GRID_SHIFT);
+  // sign extended by hand, because one simulator zero-extends a cast element
+  assign b = {node_i.s[ROW][S_W-1], node_i.s[ROW]};
 
-  // points are rg * (2t - 15), so offset falls as t rises
+  // points are r * (2t - 15), so offset falls as t rises
   always_comb begin
     for (int t = 0; t < POINTS; t++) begin
-      if (t >= NUM_ODD) offset[t] = E_W'(bg) - $signed(E_W'(grid.point[t-NUM_ODD]));
-      else offset[t] = E_W'(bg) + $signed(E_W'(grid.point[NUM_ODD-1-t]));
+      if (t >= NUM_ODD) offset[t] = b - $signed(E_W'(grid.point[t-NUM_ODD]));
+      else offset[t] = b + $signed(E_W'(grid.point[NUM_ODD-1-t]));
       below[t] = !offset[t][E_W-1];
+      fits[t]  = &offset[t][E_W-1:HEAD_W-1] || !(|offset[t][E_W-1:HEAD_W-1]);
       if (t >= NUM_ODD) in_range[t] = (t - NUM_ODD) < (1 << (grid.mod - 1'b1));
       else in_range[t] = (NUM_ODD - 1 - t) < (1 << (grid.mod - 1'b1));
     end
@@ -139,6 +148,10 @@ module nks_expand
   assign lo_any = |lo_head;
   assign hi_any = |hi_head;
 
+  // A lone side whose head is 2^15 or more away has e^2 >= WIDE_SAT, so it is
+  // saturated outright and the squarers stay at 18 bits.
+  assign distant = !(lo_any && hi_any) && |((lo_any ? lo_head : hi_head) & ~fits);
+
   // squarer operands are both heads, or one head and the next point on its side
   always_comb begin
     offset_lo = '0;
@@ -148,29 +161,26 @@ module nks_expand
     sym_lo = '0;
     sym_hi = '0;
     for (int t = 0; t < POINTS; t++) begin
-      offset_lo |= lo_head[t] ? offset[t] : '0;
-      offset_hi |= hi_head[t] ? offset[t] : '0;
-      if (t > 0) offset_lo_next |= lo_head[t] ? offset[t-1] : '0;
-      if (t + 1 < POINTS) offset_hi_next |= hi_head[t] ? offset[t+1] : '0;
+      offset_lo |= lo_head[t] ? operand_t'(offset[t]) : '0;
+      offset_hi |= hi_head[t] ? operand_t'(offset[t]) : '0;
+      if (t > 0) offset_lo_next |= lo_head[t] ? operand_t'(offset[t-1]) : '0;
+      if (t + 1 < POINTS) offset_hi_next |= hi_head[t] ? operand_t'(offset[t+1]) : '0;
       sym_lo |= lo_head[t] ? sym_t'(2 * t - (POINTS - 1)) : '0;
       sym_hi |= hi_head[t] ? sym_t'(2 * t - (POINTS - 1)) : '0;
     end
   end
 
-  assign offset_a = lo_any ? offset_lo : offset_hi;
-  assign offset_b = hi_any ? (lo_any ? offset_hi : offset_hi_next) : offset_lo_next;
-
-  assign max_sym  = grid.active ? sym_t'((1 << grid.mod) - 1) : '0;
+  assign max_sym = grid.active ? sym_t'((1 << grid.mod) - 1) : '0;
 
   always_comb begin
     head_d.pass = !grid.active;
     head_d.lo_any = lo_any;
     head_d.hi_any = hi_any;
+    head_d.distant = distant;
     head_d.sym_lo = sym_lo;
     head_d.sym_hi = sym_hi;
-    head_d.offset_a = offset_a;
-    head_d.offset_b = offset_b;
-    head_d.rg = grid.point[0][RG_W-1:0];
+    head_d.operand_a = lo_any ? offset_lo : offset_hi;
+    head_d.operand_b = hi_any ? (lo_any ? offset_hi : offset_hi_next) : offset_lo_next;
     head_d.step = grid.step;
     head_d.max_sym = max_sym;
   end
@@ -184,28 +194,24 @@ module nks_expand
   square_t square_d;
   square_t square_q;
   node_t node_q2;
-  logic signed [E_W:0] head_sum;
+  logic signed [OPERAND_W:0] head_sum;
   logic lo_nearer;
-  logic hi_saturated;
 
-  // The lower head wins ties and wins when both squares saturate. With both
-  // heads present their offsets have opposite signs, so the magnitudes are
-  // compared by the sign of the sum, beside the squarers rather than after.
-  assign head_sum = (E_W + 1)'(head_q.offset_a) + (E_W + 1)'(head_q.offset_b);
+  // With both heads present their operands have opposite signs, so the lower
+  // head is nearer (or tied) exactly when their sum is not positive.
+  assign head_sum  = (OPERAND_W + 1)'(head_q.operand_a) + (OPERAND_W + 1)'(head_q.operand_b);
   assign lo_nearer = head_sum <= 0;
-  assign hi_saturated = head_q.offset_b <= -SATURATING_OFFSET;
 
   always_comb begin
     square_d.pass = head_q.pass;
     square_d.lo_any = head_q.lo_any;
     square_d.hi_any = head_q.hi_any;
+    square_d.distant = head_q.distant;
     square_d.sym_lo = head_q.sym_lo;
     square_d.sym_hi = head_q.sym_hi;
-    square_d.sq_a = square(head_q.offset_a);
-    square_d.sq_b = square(head_q.offset_b);
-    square_d.lo_first = head_q.pass ||
-        (head_q.lo_any && (!head_q.hi_any || lo_nearer || hi_saturated));
-    square_d.rg2 = RG2_W'(head_q.rg) * RG2_W'(head_q.rg);
+    square_d.sq_a = square(head_q.operand_a);
+    square_d.sq_b = square(head_q.operand_b);
+    square_d.lo_first = head_q.pass || (head_q.lo_any && (!head_q.hi_any || lo_nearer));
     square_d.step = head_q.step;
     square_d.max_sym = head_q.max_sym;
   end
@@ -215,69 +221,73 @@ module nks_expand
     node_q2  <= node_q1;
   end
 
-  // stage 3, differences and key
+  // stage 3, side sums, differences and key
   logic both;
-  logic [DIFF_W-1:0] step8;
-  logic [DIFF_W-1:0] sq_a;
-  logic [DIFF_W-1:0] sq_b;
-  logic [DIFF_W-1:0] diff_one;
-  logic [DIFF_W-1:0] diff_lo_pair;
-  logic [DIFF_W-1:0] diff_hi_pair;
+  wide_t parent_wide;
+  wide_t w_a;
+  wide_t w_b;
+  diff_t step_full;
+  diff_t sq_a;
+  diff_t sq_b;
+  diff_t diff_ab;
+  diff_t diff_ba;
+  wide_t clamped_ab;
+  wide_t clamped_ba;
   nks_side_t side_lo;
   nks_side_t side_hi;
+  nks_side_t side_one;
   logic lo_first;
-  sq_t key_e2;
   kids_t kids_d;
   kids_t kids_q;
 
-  localparam nks_side_t SIDE_DEAD = '{live: 1'b0, sym: '0, e2: SQ_SAT, diff: SQ_SAT};
-  localparam nks_side_t SIDE_PASS = '{live: 1'b1, sym: '0, e2: '0, diff: SQ_SAT};
+  localparam nks_side_t SIDE_DEAD = '{live: 1'b0, sym: '0, w: WIDE_SAT, diff: WIDE_SAT};
 
   assign both = square_q.lo_any && square_q.hi_any;
-  assign step8 = DIFF_W'({square_q.rg2, 3'b000});
+  assign parent_wide = metric_wide(node_q2.metric);
+  assign step_full = DIFF_W'(square_q.step);
   assign sq_a = DIFF_W'(square_q.sq_a);
   assign sq_b = DIFF_W'(square_q.sq_b);
 
-  // f + g = 2rg between the two heads, so (f + 2rg)^2 - f^2 = f^2 - g^2 + 8rg^2
-  assign diff_one = sq_b - sq_a;
-  assign diff_lo_pair = sq_a + step8 - sq_b;
-  assign diff_hi_pair = sq_b + step8 - sq_a;
+  assign w_a = wide_add(parent_wide, clamp_square(square_q.sq_a));
+  assign w_b = wide_add(parent_wide, clamp_square(square_q.sq_b));
+
+  // The differences are formed at full signed width and clamped only after.
+  // With both sides g = 2r - f, so (f + 2r)^2 - f^2 = f^2 - g^2 + 8r^2.
+  assign diff_ab = sq_a - sq_b + step_full;
+  assign diff_ba = sq_b - sq_a + (both ? step_full : '0);
+  assign clamped_ab = clamp_diff(diff_ab);
+  assign clamped_ba = clamp_diff(diff_ba);
+
+  always_comb begin
+    side_one.live = 1'b1;
+    side_one.sym  = square_q.lo_any ? square_q.sym_lo : square_q.sym_hi;
+    side_one.w    = square_q.distant ? WIDE_SAT : w_a;
+    side_one.diff = square_q.distant ? WIDE_SAT : clamped_ba;
+  end
 
   always_comb begin
     side_lo = SIDE_DEAD;
     side_hi = SIDE_DEAD;
     if (node_q2.live && square_q.pass) begin
-      side_lo = SIDE_PASS;
+      side_lo = '{live: 1'b1, sym: '0, w: parent_wide, diff: WIDE_SAT};
+    end else if (node_q2.live && both) begin
+      side_lo = '{live: 1'b1, sym: square_q.sym_lo, w: w_a, diff: clamped_ab};
+      side_hi = '{live: 1'b1, sym: square_q.sym_hi, w: w_b, diff: clamped_ba};
+    end else if (node_q2.live && square_q.lo_any) begin
+      side_lo = side_one;
     end else if (node_q2.live) begin
-      if (square_q.lo_any) begin
-        side_lo.live = 1'b1;
-        side_lo.sym  = square_q.sym_lo;
-        side_lo.e2   = clamp_sq(sq_a);
-        side_lo.diff = clamp_sq(both ? diff_lo_pair : diff_one);
-      end
-      if (both) begin
-        side_hi.live = 1'b1;
-        side_hi.sym  = square_q.sym_hi;
-        side_hi.e2   = clamp_sq(sq_b);
-        side_hi.diff = clamp_sq(diff_hi_pair);
-      end else if (square_q.hi_any) begin
-        side_hi.live = 1'b1;
-        side_hi.sym  = square_q.sym_hi;
-        side_hi.e2   = clamp_sq(sq_a);
-        side_hi.diff = clamp_sq(diff_one);
-      end
+      side_hi = side_one;
     end
   end
 
   assign lo_first = node_q2.live && square_q.lo_first;
-  assign key_e2   = lo_first ? side_lo.e2 : side_hi.e2;
 
   always_comb begin
-    kids_d.key = metric_add(node_q2.metric, key_e2);
+    kids_d.key = node_q2.live ? wide_metric(lo_first ? side_lo.w : side_hi.w) : METRIC_MAX;
     kids_d.key_lo = lo_first;
     kids_d.lo = side_lo;
     kids_d.hi = side_hi;
-    kids_d.step = square_q.step;
+    kids_d.step = (square_q.step >= STEP_W'(WIDE_SAT)) ? WIDE_SAT : square_q.step[WIDE_W-1:0];
     kids_d.max_sym = square_q.pass ? '0 : square_q.max_sym;
     kids_d.node = node_q2;
   end
@@ -337,14 +347,46 @@ module nks_expand
   logic out_next;
   logic [RANK_W-1:0] in_rank_prev;
   logic [RANK_W-1:0] out_rank_prev;
+  logic out_live;
+  logic out_active;
   metric_t out_key;
+  mult_t [LAT_EXPAND-1:0] diag_q;
 
   assign in_context = tok_i.valid && !tok_i.err;
   assign in_next = node_i.valid && !node_i.first;
   assign out_next = kids_o.node.valid && !kids_o.node.first;
   assign in_rank_prev = node_i.rank - 1'b1;
   assign out_rank_prev = kids_o.node.rank - 1'b1;
-  assign out_key = metric_add(kids_o.node.metric, kids_o.key_lo ? kids_o.lo.e2 : kids_o.hi.e2);
+  assign out_live = kids_o.node.valid && kids_o.node.live;
+  assign out_active = out_live && kids_o.max_sym != 0;
+  assign out_key = wide_metric(kids_o.key_lo ? kids_o.lo.w : kids_o.hi.w);
+
+  // diagonal of each slot, for the reference sums below
+  always_ff @(posedge clk) begin
+    diag_q <= {diag_q[LAT_EXPAND-2:0], grid.point[0]};
+  end
+
+  // exact side sums from the spec's formula, in 64-bit arithmetic
+  function automatic longint unsigned reference_wide(metric_t parent, sval_t value, mult_t diag,
+                                                     sym_t sym);
+    longint error;
+    longint unsigned sum;
+    error = longint'(value) - longint'(diag) * longint'(sym);
+    if (parent == METRIC_MAX) return longint'(WIDE_SAT);
+    sum = (longint'(parent) << METRIC_SHIFT) + error * error;
+    return (sum >= longint'(WIDE_SAT)) ? longint'(WIDE_SAT) : sum;
+  endfunction
+
+  function automatic longint unsigned reference_diff(sval_t value, mult_t diag, sym_t sym,
+                                                     logic upward);
+    longint error;
+    longint next;
+    longint diff;
+    error = longint'(value) - longint'(diag) * longint'(sym);
+    next  = error + (upward ? -2 : 2) * longint'(diag);
+    diff  = next * next - error * error;
+    return (diff >= longint'(WIDE_SAT)) ? longint'(WIDE_SAT) : diff;
+  endfunction
 
   // input stream
   a_tok_first :
@@ -365,6 +407,11 @@ module nks_expand
   assert property (in_context && grid_in.active |-> grid_in.mod == slot_i[tok_i.slot].mods[ROW/2]);
   a_mod_range :
   assert property (in_context && grid_in.active |-> grid_in.mod >= 1 && grid_in.mod <= 4);
+  a_diag_min :
+  assert property (in_context && grid_in.active |-> grid_in.point[0] >= MULT_W'(DIAG_MIN));
+  a_step_exact :
+  assert property (in_context && grid_in.active |->
+      longint'(grid_in.step) == 8 * longint'(grid_in.point[0]) * longint'(grid_in.point[0]));
 
   // output stream
   a_out_tok_first :
@@ -391,15 +438,37 @@ module nks_expand
   assert property (kids_o.node.valid |-> kids_o.node.live == (kids_o.lo.live || kids_o.hi.live));
   a_key_lo :
   assert property (kids_o.node.valid && kids_o.key_lo |-> kids_o.lo.live
-      && (!kids_o.hi.live || kids_o.lo.e2 <= kids_o.hi.e2));
+      && (!kids_o.hi.live || kids_o.lo.w <= kids_o.hi.w));
   a_key_hi :
-  assert property (kids_o.node.valid && kids_o.node.live && !kids_o.key_lo |-> kids_o.hi.live
-      && (!kids_o.lo.live || kids_o.hi.e2 < kids_o.lo.e2));
+  assert property (out_live && !kids_o.key_lo |-> kids_o.hi.live
+      && (!kids_o.lo.live || kids_o.hi.w < kids_o.lo.w || kids_o.hi.w == WIDE_SAT));
   a_key_metric :
-  assert property (kids_o.node.valid && kids_o.node.live |-> kids_o.key == out_key);
+  assert property (out_live |-> kids_o.key == out_key);
   a_clamped :
-  assert property (kids_o.node.valid |-> kids_o.lo.e2 <= SQ_SAT && kids_o.lo.diff <= SQ_SAT
-      && kids_o.hi.e2 <= SQ_SAT && kids_o.hi.diff <= SQ_SAT);
+  assert property (kids_o.node.valid |-> kids_o.lo.w <= WIDE_SAT && kids_o.lo.diff <= WIDE_SAT
+      && kids_o.hi.w <= WIDE_SAT && kids_o.hi.diff <= WIDE_SAT && kids_o.step <= WIDE_SAT);
+  a_pass_metric :
+  assert property (out_live && kids_o.max_sym == 0 |-> kids_o.key == kids_o.node.metric);
+
+  // side sums and first differences against the exact residuals
+  a_lo_wide :
+  assert property (out_active && kids_o.lo.live |-> longint'(kids_o.lo.w) == reference_wide(
+      kids_o.node.metric, kids_o.node.s[ROW], diag_q[LAT_EXPAND-1], kids_o.lo.sym
+  ));
+  a_hi_wide :
+  assert property (out_active && kids_o.hi.live |-> longint'(kids_o.hi.w) == reference_wide(
+      kids_o.node.metric, kids_o.node.s[ROW], diag_q[LAT_EXPAND-1], kids_o.hi.sym
+  ));
+  a_lo_diff :
+  assert property (out_active && kids_o.lo.live && kids_o.lo.sym != -kids_o.max_sym
+      && kids_o.lo.w != WIDE_SAT |-> longint'(kids_o.lo.diff) == reference_diff(
+      kids_o.node.s[ROW], diag_q[LAT_EXPAND-1], kids_o.lo.sym, 1'b0
+  ));
+  a_hi_diff :
+  assert property (out_active && kids_o.hi.live && kids_o.hi.sym != kids_o.max_sym
+      && kids_o.hi.w != WIDE_SAT |-> longint'(kids_o.hi.diff) == reference_diff(
+      kids_o.node.s[ROW], diag_q[LAT_EXPAND-1], kids_o.hi.sym, 1'b1
+  ));
 `endif
 
 endmodule
