@@ -449,6 +449,7 @@ module nks_babai
   product_t [LEVELS-1:0] product_carry_d;
   product_t [LEVELS-1:0] product_sat_d;
   metric_t [LEVELS-1:0] distance_d;
+  metric_t [LEVELS-1:0] remain_d;
 
   always_comb begin
     total_cs = csa(csa_t'(stage[LAST].distance[2]), csa_t'(stage[LAST].inc),
@@ -459,6 +460,17 @@ module nks_babai
     distance_d = stage[LAST].distance;
     distance_d[1] = metric_sum(stage[LAST].distance[2], stage[LAST].inc);
     distance_d[0] = total_sat ? METRIC_MAX : total[METRIC_W-1:0];
+
+    // C - D per row, from the unsaturated total or, once C saturates, as METRIC_MAX - D
+    remain_d = '0;
+    remain_d[1] = total_sat ? ~distance_d[1] : stage[LAST].inc_last;
+    for (int j = 2; j < LEVELS; j++) begin
+      logic [1:0][CSA_W-1:0] remain_cs;
+      metric_t remain;
+      remain_cs = csa(total_cs[0], total_cs[1], ~csa_t'(stage[LAST].distance[j]), 1'b1);
+      remain = METRIC_W'(remain_cs[0]) + METRIC_W'(remain_cs[1]);
+      remain_d[j] = total_sat ? ~stage[LAST].distance[j] : remain;
+    end
 
     for (int j = 0; j < LEVELS; j++) begin
       {product_carry_d[j], product_sum_d[j]} =
@@ -471,6 +483,7 @@ module nks_babai
   meta_t tail_meta_q;
   sym_t [LEVELS-1:0] tail_sym_q;
   metric_t [LEVELS-1:0] tail_distance_q;
+  metric_t [LEVELS-1:0] tail_remain_q;
   logic tail_sat_q;
   product_t [LEVELS-1:0] product_sum_q;
   product_t [LEVELS-1:0] product_carry_q;
@@ -486,6 +499,7 @@ module nks_babai
       tail_meta_q <= stage[LAST].meta;
       tail_sym_q <= stage[LAST].sym;
       tail_distance_q <= distance_d;
+      tail_remain_q <= remain_d;
       tail_sat_q <= total_sat;
       product_sum_q <= product_sum_d;
       product_carry_q <= product_carry_d;
@@ -493,11 +507,17 @@ module nks_babai
     end
   end
 
-  // threshold floor F per row, never below the Babai partial distance D
+  // threshold floor F = D + (C - D) / 2, kept as two terms so the compare stays one add deep
+  metric_t [LEVELS-1:0] floor_base;
+  metric_t [LEVELS-1:0] floor_rise;
   metric_t [LEVELS-1:0] thr_floor;
 
   always_comb begin
-    for (int j = 0; j < LEVELS; j++) thr_floor[j] = tail_distance_q[j];
+    for (int j = 0; j < LEVELS; j++) begin
+      floor_base[j] = tail_distance_q[j];
+      floor_rise[j] = tail_remain_q[j] >> 1;
+      thr_floor[j]  = floor_base[j] + floor_rise[j];
+    end
   end
 
   // thresholds: max(F, coef * C / 64) with the compare taken from the carry-save pair
@@ -508,6 +528,7 @@ module nks_babai
       product_t left;
       product_t right;
       logic [PRODUCT_W-ALPHA_FRAC-1:0] quotient;
+      logic [1:0][CSA_W-1:0] floor_cs;
       logic [1:0][CSA_W-1:0] gap_cs;
       csa_t gap;
       logic over;
@@ -519,7 +540,13 @@ module nks_babai
       over = quotient[PRODUCT_W-ALPHA_FRAC-1:METRIC_W] != '0;
 
       // 64 * F - product - 1 >= 0 exactly when floor(product / 64) < F
-      gap_cs = csa(csa_t'(thr_floor[j]) << ALPHA_FRAC, ~csa_t'(left), ~csa_t'(right), 1'b1);
+      floor_cs = csa(
+        csa_t'(floor_base[j]) << ALPHA_FRAC,
+        csa_t'(floor_rise[j]) << ALPHA_FRAC,
+        ~csa_t'(left),
+        1'b1
+      );
+      gap_cs = csa(floor_cs[0], floor_cs[1], ~csa_t'(right), 1'b0);
       gap = gap_cs[0] + gap_cs[1];
       under = !gap[CSA_W-1];
 
@@ -656,6 +683,12 @@ module nks_babai
 
     a_floor_at_distance :
     assert property (tail_valid_q |-> thr_floor[j] >= tail_distance_q[j]);
+
+    a_remain :
+    assert property (tail_valid_q |-> tail_remain_q[j] == tail_distance_q[0] - tail_distance_q[j]);
+
+    a_floor_to_total :
+    assert property (tail_valid_q |-> thr_floor[j] <= tail_distance_q[0]);
   end
 `endif
 
