@@ -589,7 +589,7 @@ void crossing_context(Scenario* scenario, const nks::Build& build, const Plan& p
   Aims aims(8);
   for (int row = 0; row < active; ++row) {
     int next = top - 1;
-    fields.r[row][row] = static_cast<int16_t>(row == top ? draw(rng, 0, 16) : row == next ? draw(rng, 300, 1500)
+    fields.r[row][row] = static_cast<int16_t>(row == top ? draw(rng, 0, 16) : row == next ? draw(rng, 1500, 3000)
                                                                                           : draw(rng, 16, 3000));
     for (int col = row + 1; col < active; ++col) fields.r[row][col] = static_cast<int16_t>(draw(rng, -300, 300));
     int64_t r = raised(fields.r[row][row]);
@@ -877,11 +877,45 @@ void outer_points(Bench* bench, const Options& options) {
   run_scenario(bench, options, "outer_points");
 }
 
+// whether a side of the Babai prefix's children on the second active row has
+// metrics on both sides of the maximum
+bool side_crosses(const nks::ContextFields& fields, const int16_t z[8]) {
+  int path[8];
+  babai_path(fields, z, path);
+  int top = 2 * fields.layers - 1;
+  int64_t residual = z[top] - raised(fields.r[top][top]) * path[top];
+  int64_t parent = std::min<int64_t>(nks::kMetricMax, residual * residual / 64);
+  int row = top - 1;
+  int64_t b = z[row] - static_cast<int64_t>(fields.r[row][top]) * path[top];
+  int64_t r = raised(fields.r[row][row]);
+  bool below[2] = {};
+  bool reached[2] = {};
+  int bits = row_bits(fields, row);
+  for (int index = 0; index < points(bits); ++index) {
+    int symbol = symbol_at(bits, index);
+    int64_t e = b - r * symbol;
+    int side = r * symbol <= b ? 0 : 1;
+    (parent + e * e / 64 >= nks::kMetricMax ? reached : below)[side] = true;
+  }
+  return (below[0] && reached[0]) || (below[1] && reached[1]);
+}
+
 void metric_crossing(Bench* bench, const Options& options) {
   traffic_settings(bench, options);
   Plan plan = plan_from(*bench, options, 40);
   fill(bench, plan, {crossing_context});
-  run_scenario(bench, options, "metric_crossing", 0.1);
+  run_scenario(bench, options, "metric_crossing");
+
+  // guards the stimulus rather than the design
+  long crossing = 0;
+  for (const VectorItem& vector : bench->scenario.vectors) {
+    crossing += side_crosses(bench->scenario.contexts[vector.context].fields, vector.z);
+  }
+  long total = static_cast<long>(bench->scenario.vectors.size());
+  std::printf("metric_crossing: a side of the Babai prefix crosses the metric maximum in %ld of %ld vectors\n",
+              crossing, total);
+  bench->check(2 * crossing >= total, "a side crosses the metric maximum in only " + std::to_string(crossing) +
+                                          " of " + std::to_string(total) + " vectors");
 }
 
 // Vectors of pruned contexts must fall back, and those of unpruned ones must not.
