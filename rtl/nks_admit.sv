@@ -19,10 +19,10 @@ module nks_admit
     input slot_t              slot_i  [SLOTS],
     input logic  [SLOT_W-1:0] oldest_i,
     input logic  [ SLOTS-1:0] live_i,
-    input logic  [ SLOTS-1:0] open_i,
+    input logic  [ SLOTS-1:0] ready_i,
 
     output logic              close_o,
-    output logic [SLOT_W-1:0] close_ptr_o,
+    output logic [  SLOT_W:0] close_count_o,
     output logic              bind_o,
     output logic [SLOT_W-1:0] bind_slot_o,
 
@@ -41,21 +41,67 @@ module nks_admit
   localparam int SPACE_W = $clog2(PERIOD);
 
   typedef struct packed {
+    logic unmatched;
+    logic [SLOT_W-1:0] slot;
     logic last;
     logic [TAG_W-1:0] tag;
     logic [Z_W*LEVELS-1:0] data;
   } entry_t;
 
-  // input buffer
+  // binding at the handshake, on the slot states at the start of the cycle
+  logic push;
+  logic [SLOTS-1:0] match;
+  logic oldest_match;
+  logic younger_found;
+  logic [SLOT_W-1:0] younger_slot;
+  logic [SLOT_W-1:0] target;
+  logic unmatched;
+  logic stale;
+
+  always_comb begin
+    logic [SLOT_W-1:0] slot;
+    for (int s = 0; s < SLOTS; s++) match[s] = live_i[s] && slot_i[s].tag == vec_tuser;
+
+    younger_found = 1'b0;
+    younger_slot  = '0;
+    for (int d = SLOTS - 1; d >= 1; d--) begin
+      slot = oldest_i + SLOT_W'(d);
+      if (match[slot]) begin
+        younger_found = 1'b1;
+        younger_slot  = slot;
+      end
+    end
+  end
+
+  assign oldest_match = match[oldest_i];
+  assign stale = !oldest_match && younger_found;
+  assign unmatched = !oldest_match && !younger_found;
+  assign target = oldest_match ? oldest_i : younger_slot;
+
+  // stale slots and a slot ended by TLAST close together, oldest first
+  assign bind_o = push && !unmatched;
+  assign bind_slot_o = target;
+  assign close_o = push && (stale || (!unmatched && vec_tlast));
+  assign close_count_o = {1'b0, target - oldest_i} + (SLOT_W + 1)'(vec_tlast);
+  assign err_stale_o = push && stale;
+  assign err_unmatched_o = push && unmatched;
+
+  // input buffer of bound vectors
   entry_t buffer_q[BUFFER_DEPTH];
   logic [BUFFER_DEPTH-1:0] filled_q;
   entry_t incoming;
   entry_t head;
-  logic push;
   logic pop;
 
-  assign incoming = '{last: vec_tlast, tag: vec_tuser, data: vec_tdata[Z_W*LEVELS-1:0]};
-  assign vec_tready = accept_en_i && !filled_q[BUFFER_DEPTH-1];
+  assign incoming = '{
+          unmatched: unmatched,
+          slot: unmatched ? '0 : target,
+          last: vec_tlast,
+          tag: vec_tuser,
+          data: vec_tdata[Z_W*LEVELS-1:0]
+      };
+
+  assign vec_tready = accept_en_i && !filled_q[BUFFER_DEPTH-1] && live_i != '0;
   assign push = vec_tvalid && vec_tready;
   assign head = buffer_q[0];
 
@@ -78,45 +124,16 @@ module nks_admit
     end
   end
 
-  // binding of the head vector
-  logic [SLOTS-1:0] match;
-  logic oldest_open;
-  logic oldest_match;
-  logic younger_found;
-  logic [SLOT_W-1:0] younger_slot;
-  logic bind_oldest;
-  logic stale;
-  logic unmatched;
-  logic admit;
-
-  always_comb begin
-    logic [SLOT_W-1:0] slot;
-    for (int s = 0; s < SLOTS; s++) match[s] = live_i[s] && slot_i[s].tag == head.tag;
-
-    younger_found = 1'b0;
-    younger_slot  = '0;
-    for (int d = SLOTS - 1; d >= 1; d--) begin
-      slot = oldest_i + SLOT_W'(d);
-      if (match[slot]) begin
-        younger_found = 1'b1;
-        younger_slot  = slot;
-      end
-    end
-  end
-
-  assign oldest_open = filled_q[0] && live_i[oldest_i] && open_i[oldest_i];
-  assign oldest_match = match[oldest_i];
-  assign bind_oldest = oldest_open && oldest_match;
-  assign stale = oldest_open && !oldest_match && younger_found;
-  assign unmatched = oldest_open && !oldest_match && !younger_found;
-
   // credits and spacing
+  logic head_ready;
+  logic admit;
   logic [CREDIT_W-1:0] credits_q;
   logic [SPACE_W-1:0] space_q;
   logic [VID_W-1:0] vid_q;
 
-  assign admit = (bind_oldest || unmatched) && credits_q != '0 && space_q == '0;
-  assign pop   = admit;
+  assign head_ready = filled_q[0] && (head.unmatched || ready_i[head.slot]);
+  assign admit = head_ready && credits_q != '0 && space_q == '0;
+  assign pop = admit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -131,12 +148,6 @@ module nks_admit
     end
   end
 
-  // TLAST closes the bound slot, and a stale match closes every slot before it
-  assign close_o = stale || (admit && bind_oldest && head.last);
-  assign close_ptr_o = stale ? younger_slot : oldest_i + 1'b1;
-  assign bind_o = admit && bind_oldest;
-  assign bind_slot_o = oldest_i;
-
   // admitted vector
   adm_t adm_q;
 
@@ -146,10 +157,10 @@ module nks_admit
     end else begin
       adm_q.valid <= admit;
       if (admit) begin
-        adm_q.err <= unmatched || slot_i[oldest_i].poisoned;
-        adm_q.bound <= bind_oldest;
+        adm_q.err <= head.unmatched || slot_i[head.slot].poisoned;
+        adm_q.bound <= !head.unmatched;
         adm_q.vid <= vid_q;
-        adm_q.slot <= bind_oldest ? oldest_i : '0;
+        adm_q.slot <= head.slot;
         adm_q.tag <= head.tag;
         adm_q.last <= head.last;
         adm_q.z <= (MAX_LEVELS * Z_W)'(head.data);
@@ -158,8 +169,6 @@ module nks_admit
   end
 
   assign adm_o = adm_q;
-  assign err_stale_o = stale;
-  assign err_unmatched_o = admit && unmatched;
   assign free_credits_o = credits_q;
   assign busy_o = filled_q[0] || credits_q != CREDIT_W'(OUT_DEPTH);
 
@@ -192,6 +201,9 @@ module nks_admit
   no_push_when_full :
   assert property (@(posedge clk) disable iff (!rst_n) filled_q[1] |-> !push);
 
+  no_push_without_live_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> live_i[oldest_i]);
+
   admission_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) adm_q.valid |=> !adm_q.valid [* PERIOD - 1]);
 
@@ -205,16 +217,20 @@ module nks_admit
   assert property (@(posedge clk) disable iff (!rst_n)
     credit_i |-> credits_q != CREDIT_W'(OUT_DEPTH));
 
-  bind_only_open :
-  assert property (@(posedge clk) disable iff (!rst_n) bind_o |-> open_i[bind_slot_o]);
+  bind_matches_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bind_o |-> live_i[bind_slot_o] && slot_i[bind_slot_o].tag == vec_tuser);
+
+  unmatched_has_no_live_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) err_unmatched_o |-> match == '0);
 
   stale_skips_oldest :
   assert property (@(posedge clk) disable iff (!rst_n)
     stale |-> younger_slot != oldest_i && live_i[younger_slot]);
 
-  waits_without_open_slot :
+  admit_only_loaded :
   assert property (@(posedge clk) disable iff (!rst_n)
-    filled_q[0] && !(live_i[oldest_i] && open_i[oldest_i]) |-> !admit && !close_o);
+    admit |-> head.unmatched || ready_i[head.slot]);
 
 `endif
 

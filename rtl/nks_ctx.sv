@@ -71,9 +71,9 @@ module nks_ctx
   logic [SLOTS-1:0] hold;
   logic [SLOT_W-1:0] oldest;
   logic [SLOTS-1:0] live;
-  logic [SLOTS-1:0] slot_open;
+  logic [SLOTS-1:0] slot_ready;
   logic close;
-  logic [SLOT_W-1:0] close_ptr;
+  logic [SLOT_W:0] close_count;
   logic bind_vector;
   logic [SLOT_W-1:0] bind_slot;
   logic err_header;
@@ -151,7 +151,7 @@ module nks_ctx
       .open_slot_i(open_slot),
       .hold_i(hold),
       .close_i(close),
-      .close_ptr_i(close_ptr),
+      .close_count_i(close_count),
       .bind_i(bind_vector),
       .bind_slot_i(bind_slot),
       .release_i(release_i),
@@ -160,7 +160,7 @@ module nks_ctx
       .alloc_free_o(alloc_free),
       .oldest_o(oldest),
       .live_o(live),
-      .open_o(slot_open),
+      .ready_o(slot_ready),
       .free_slots_o(free_slots)
   );
 
@@ -181,9 +181,9 @@ module nks_ctx
       .slot_i(slot_o),
       .oldest_i(oldest),
       .live_i(live),
-      .open_i(slot_open),
+      .ready_i(slot_ready),
       .close_o(close),
-      .close_ptr_o(close_ptr),
+      .close_count_o(close_count),
       .bind_o(bind_vector),
       .bind_slot_o(bind_slot),
       .credit_i(credit_i),
@@ -196,9 +196,9 @@ module nks_ctx
 
 `ifndef SYNTHESIS
 
-  logic [SLOTS-1:0] slot_open_q;
+  logic [SLOTS-1:0] slot_ready_q;
 
-  always_ff @(posedge clk) slot_open_q <= slot_open;
+  always_ff @(posedge clk) slot_ready_q <= slot_ready;
 
   streams_closed_before_first_edge :
   assert property (@(posedge clk) !run_q |-> !ctx_tready && !vec_tready);
@@ -206,9 +206,12 @@ module nks_ctx
   closed_when_disabled :
   assert property (@(posedge clk) disable iff (!rst_n) !enable |-> !ctx_tready && !vec_tready);
 
-  admission_binds_open_slot :
+  admission_of_loaded_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-    adm_o.valid && adm_o.bound |-> slot_open_q[adm_o.slot]);
+    adm_o.valid && adm_o.bound |-> slot_ready_q[adm_o.slot]);
+
+  vector_waits_for_live_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) live == '0 |-> !vec_tready);
 
 `endif
 

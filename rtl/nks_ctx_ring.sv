@@ -12,7 +12,7 @@ module nks_ctx_ring
     input logic [ SLOTS-1:0] hold_i,
 
     input logic              close_i,
-    input logic [SLOT_W-1:0] close_ptr_i,
+    input logic [  SLOT_W:0] close_count_i,
     input logic              bind_i,
     input logic [SLOT_W-1:0] bind_slot_i,
     input logic              release_i,
@@ -22,11 +22,13 @@ module nks_ctx_ring
     output logic alloc_free_o,
     output logic [SLOT_W-1:0] oldest_o,
     output logic [SLOTS-1:0] live_o,
-    output logic [SLOTS-1:0] open_o,
+    output logic [SLOTS-1:0] ready_o,
     output logic [$clog2(SLOTS+1)-1:0] free_slots_o
 );
 
-  localparam int COUNT_W = $clog2(OUT_DEPTH + 1);
+  // admitted vectors still owe their release, and up to two more wait bound in the input buffer
+  localparam int BOUND_MAX = OUT_DEPTH + 2;
+  localparam int COUNT_W = $clog2(BOUND_MAX + 1);
   localparam int FREE_SLOTS_W = $clog2(SLOTS + 1);
 
   typedef enum logic [1:0] {
@@ -46,15 +48,12 @@ module nks_ctx_ring
   assign unused = ^CFG;
 
   // live slots form one run of the ring, from the oldest up to the allocation pointer
-  logic [ SLOTS-1:0] closing;
-  logic [ SLOTS-1:0] freeing;
-  logic [SLOT_W-1:0] close_span;
-
-  assign close_span = close_ptr_i - oldest_q;
+  logic [SLOTS-1:0] closing;
+  logic [SLOTS-1:0] freeing;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      closing[s] = close_i && live_o[s] && (SLOT_W'(s) - oldest_q) < close_span;
+      closing[s] = close_i && live_o[s] && {1'b0, SLOT_W'(s) - oldest_q} < close_count_i;
       freeing[s] = state_q[s] == SLOT_CLOSED && !pending_q[s] && !hold_i[s] && count_q[s] == '0;
     end
   end
@@ -91,19 +90,23 @@ module nks_ctx_ring
       end
 
       if (alloc_i) alloc_ptr_q <= alloc_ptr_q + 1'b1;
-      if (close_i) oldest_q <= close_ptr_i;
+      if (close_i) oldest_q <= oldest_q + close_count_i[SLOT_W-1:0];
     end
   end
 
   // flags for the loader, binding and STATUS
   logic [FREE_SLOTS_W-1:0] free_count;
+  logic [FREE_SLOTS_W-1:0] live_count;
 
+  // a slot closed while it loads still finishes its tables for the vectors already bound to it
   always_comb begin
     free_count = '0;
+    live_count = '0;
     for (int s = 0; s < SLOTS; s++) begin
       live_o[s]  = state_q[s] == SLOT_LOADING || state_q[s] == SLOT_OPEN;
-      open_o[s]  = state_q[s] == SLOT_OPEN;
+      ready_o[s] = state_q[s] != SLOT_FREE && !pending_q[s];
       free_count = free_count + FREE_SLOTS_W'(state_q[s] == SLOT_FREE);
+      live_count = live_count + FREE_SLOTS_W'(live_o[s]);
     end
   end
 
@@ -117,8 +120,8 @@ module nks_ctx_ring
   alloc_only_free :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_i |-> alloc_free_o);
 
-  bind_only_open :
-  assert property (@(posedge clk) disable iff (!rst_n) bind_i |-> open_o[bind_slot_i]);
+  bind_only_live :
+  assert property (@(posedge clk) disable iff (!rst_n) bind_i |-> live_o[bind_slot_i]);
 
   release_only_referenced :
   assert property (@(posedge clk) disable iff (!rst_n) release_i |-> count_q[release_slot_i] != '0);
@@ -128,8 +131,8 @@ module nks_ctx_ring
 
   close_within_live :
   assert property (@(posedge clk) disable iff (!rst_n)
-    close_i |-> live_o[oldest_q] && close_span != '0
-        && (close_ptr_i == alloc_ptr_q || live_o[close_ptr_i]));
+    close_i |-> live_o[oldest_q] && close_count_i != '0
+        && close_count_i <= (SLOT_W + 1)'(live_count));
 
   live_run_starts_at_oldest :
   assert property (@(posedge clk) disable iff (!rst_n) live_o != '0 |-> live_o[oldest_q]);
@@ -140,7 +143,10 @@ module nks_ctx_ring
       state_q[s] == SLOT_FREE |-> count_q[s] == '0 && !pending_q[s]);
 
     count_in_range :
-    assert property (@(posedge clk) disable iff (!rst_n) count_q[s] <= COUNT_W'(OUT_DEPTH));
+    assert property (@(posedge clk) disable iff (!rst_n) count_q[s] <= COUNT_W'(BOUND_MAX));
+
+    ready_after_load :
+    assert property (@(posedge clk) disable iff (!rst_n) state_q[s] == SLOT_OPEN |-> ready_o[s]);
 
     live_inside_run :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -137,8 +137,8 @@ bind nks_admit nks_cover_admit u_cover_admit (
     .rst_n(rst_n),
     .waiting(filled_q[0]),
     .credits(credits_q),
-    .stale(stale),
+    .stale(err_stale_o),
     .unmatched(err_unmatched_o),
-    .bound(bind_o),
-    .slot(slot_i[bind_slot_o])
+    .bound(admit && !head.unmatched),
+    .slot(slot_i[head.slot])
 );
