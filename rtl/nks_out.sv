@@ -37,12 +37,17 @@ module nks_out
   // the port register is the ram output, so a read is issued only when it is free or leaving
   assign read = occupied_q[read_vid_q] && (!llr_tvalid || llr_tready);
 
+  // the credit returns a cycle after its beat, so no path runs from llr_tready into admission
+  logic credit_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       occupied_q <= '0;
       read_vid_q <= '0;
       llr_tvalid <= 1'b0;
+      credit_q   <= 1'b0;
     end else begin
+      credit_q <= llr_tvalid && llr_tready;
       for (int entry = 0; entry < OUT_DEPTH; entry++) begin
         if (beat_i.valid && beat_i.vid == VID_W'(entry)) begin
           occupied_q[entry] <= 1'b1;
@@ -78,7 +83,7 @@ module nks_out
   assign llr_tuser = read_entry.user;
   assign llr_tlast = read_entry.last;
 
-  assign credit_o = llr_tvalid && llr_tready;
+  assign credit_o = credit_q;
   assign release_o = beat_i.valid && beat_i.bound;
   assign release_slot_o = beat_i.slot;
 
@@ -93,7 +98,7 @@ module nks_out
       at_port_q   <= '0;
     end else begin
       if (beat_i.valid) write_vid_q <= write_vid_q + 1'b1;
-      at_port_q <= at_port_q + 2'(read) - 2'(credit_o);
+      at_port_q <= at_port_q + 2'(read) - 2'(llr_tvalid && llr_tready);
     end
   end
 
@@ -123,6 +128,9 @@ module nks_out
 
   credit_per_read :
   assert property (@(posedge clk) disable iff (!rst_n) at_port_q == 2'(llr_tvalid));
+
+  credit_after_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_o == $past(llr_tvalid && llr_tready));
 
   release_on_bound_write :
   assert property (@(posedge clk) disable iff (!rst_n) release_o |-> beat_i.valid);

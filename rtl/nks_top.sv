@@ -282,8 +282,15 @@ module nks_top #(
     llr_beat |-> llr_tuser[nks_pkg::USER_TAG_LSB+:nks_pkg::TAG_W] == head.tag
         && llr_tlast == head.last);
 
-  credit_per_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) credit == llr_beat);
+  logic llr_beat_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) llr_beat_q <= 1'b0;
+    else llr_beat_q <= llr_beat;
+  end
+
+  credit_after_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) credit == llr_beat_q);
 
   llr_valid_held :
   assert property (@(posedge clk) disable iff (!rst_n)
