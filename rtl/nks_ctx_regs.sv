@@ -68,10 +68,17 @@ module nks_ctx_regs
       || hit_alpha_lo || hit_alpha_hi;
   assign read_only = hit_id || hit_build || hit_status;
 
-  // pready follows rst_n directly because an access must be able to complete at the first edge
-  assign pready = rst_n;
-  assign access = psel && penable;
-  assign write = access && pwrite && mapped && !read_only;
+  // pready comes from a flop, so the first access completes at the second edge after reset
+  logic pready_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pready_q <= 1'b0;
+    else pready_q <= 1'b1;
+  end
+
+  assign pready  = pready_q;
+  assign access  = psel && penable && pready_q;
+  assign write   = access && pwrite && mapped && !read_only;
   assign pslverr = access && (!mapped || (pwrite && read_only));
 
   // register state
@@ -158,8 +165,11 @@ module nks_ctx_regs
     $error("STATUS fields too narrow for the slot or credit count");
   end
 
-  pready_follows_reset :
-  assert property (@(posedge clk) pready == rst_n);
+  quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !pready);
+
+  ready_after_first_edge :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> pready);
 
   error_only_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable);
@@ -178,11 +188,19 @@ module nks_ctx_regs
   logic setup;
   assign setup = psel && !penable;
 
+  logic wait_state;
+  assign wait_state = psel && penable && !pready;
+
   access_follows_setup :
   assert property (@(posedge clk) disable iff (!rst_n) setup |=> psel && penable);
 
   request_held :
   assert property (@(posedge clk) disable iff (!rst_n) setup |=> $stable(request));
+
+  access_held_in_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_state |=> psel && penable && $stable(
+      request
+  ));
 
 `endif
 
