@@ -13,8 +13,19 @@
 #define NKS_REG_ALPHA_LO     0x020u
 #define NKS_REG_ALPHA_HI     0x024u
 
-/* ID */
-#define NKS_ID_VALUE         0x4E4B0100u
+/* ID: block identifier and version, this release is 1.0 */
+#define NKS_ID_BLOCK_MASK    0xFFFF0000u
+#define NKS_ID_MAJOR_MASK    0x0000FF00u
+#define NKS_ID_MINOR_MASK    0x000000FFu
+#define NKS_ID_BLOCK(v)      (((v) >> 16) & 0xFFFFu)
+#define NKS_ID_MAJOR(v)      (((v) >> 8) & 0xFFu)
+#define NKS_ID_MINOR(v)      ((v) & 0xFFu)
+#define NKS_ID_BLOCK_VALUE   0x4E4Bu
+#define NKS_VERSION_MAJOR    1u
+#define NKS_VERSION_MINOR    0u
+#define NKS_VERSION(major, minor) ((((uint32_t)(major) & 0xFFu) << 8) | ((uint32_t)(minor) & 0xFFu))
+#define NKS_ID_VALUE \
+  (((uint32_t)NKS_ID_BLOCK_VALUE << 16) | NKS_VERSION(NKS_VERSION_MAJOR, NKS_VERSION_MINOR))
 
 /* BUILD */
 #define NKS_BUILD_LAYERS(v)     ((v) & 0xFu)
