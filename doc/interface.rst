@@ -372,6 +372,11 @@ CLOSED.
   vector bound to it has been written into the output buffer. This includes a
   slot closed while no vector of it is in flight.
 
+A slot can be closed while it is LOADING, by a vector with TLAST or as stale.
+It still completes its load. A slot is loaded from the cycle in which it
+opens, or, if it was closed while LOADING, from the cycle in which it would
+have opened.
+
 A vector binds at the edge of its handshake, so vectors bind in handshake
 order. ``vec_tready`` is low in every cycle in which no allocated slot is
 LOADING or OPEN, and a vector that arrives before its context therefore waits
@@ -393,12 +398,13 @@ same edge is not seen.
 Admission and order
 -------------------
 
-The input buffer holds two bound vectors. The head vector is admitted when
-its slot is OPEN or it is unmatched, an output credit is free, and at least
-four cycles have passed since the previous admission. The block has 64 credits, one per output
-buffer entry. A credit is taken at admission and returned when the LLR beat
-is accepted downstream. Once admitted, a vector never stalls. Output beats
-leave in admission order, exactly one per admitted vector.
+The input buffer holds two bound or unmatched vectors. The head vector is
+admitted when its slot is loaded or it is unmatched, an output credit is
+free, and at least four cycles have passed since the previous admission. The
+block has 64 credits, one per output buffer entry. A credit is taken at
+admission and returned in the cycle after the LLR beat is accepted
+downstream. Once admitted, a vector never stalls. Output beats leave in
+admission order, exactly one per admitted vector.
 
 A vector bound to a poisoned slot, and an unmatched vector, is an error
 vector. Its beat has zero TDATA, zero hard bits, the error flag set, fallback
@@ -449,9 +455,10 @@ following beats, up to and including the next beat with TLAST, are discarded.
 Registers
 ---------
 
-APB4 with 12-bit byte addresses and no wait states. A transfer completes in
-its access phase. Reads of unmapped addresses return zero. An access to an
-unmapped address, or a write to a read-only register, responds with
+APB4 with 12-bit byte addresses. ``pready`` is high from the first edge after
+reset (see Reset), and from then on every transfer completes in its access
+phase with no wait state. Reads of unmapped addresses return zero. An access
+to an unmapped address, or a write to a read-only register, responds with
 ``pslverr`` and changes nothing. Writes honour ``pstrb`` per byte.
 
 .. list-table::
@@ -466,7 +473,7 @@ unmapped address, or a write to a read-only register, responds with
      - ID
      - RO
      - 0x4E4B0100
-     - block identifier and version
+     - 31:16 block identifier (0x4E4B), 15:8 major version, 7:0 minor version
    * - 0x004
      - BUILD
      - RO
@@ -508,7 +515,10 @@ next cycle. Vectors already in the input buffer are still bound and
 admitted, and every admitted vector finishes and leaves. Reserved register
 bits read as zero. A write to a read-only register responds with
 ``pslverr`` whatever its strobes. STATUS ``busy`` is set
-while any vector is buffered, in flight or waiting in the output buffer.
+while any vector is buffered, in flight or waiting in the output buffer, and
+until the credit of the last accepted beat has returned. This release is
+version 1.0. The minor version changes with compatible additions, and the
+major version with any change to an existing field or behaviour.
 
 The ALPHA reset values are the first alpha set (1.6, 1.5, 1.4, 1.3, 1.2, 1.1,
 1.0, 1.0, rounded to six fraction bits). A context with ``prune`` 1 uses the
@@ -518,18 +528,22 @@ completes at that edge is not seen.
 An ERR bit is set in the cycle after its fault is detected, which may be
 some cycles after the handshake that carried it. When a fault and a
 write-one-to-clear of the same ERR bit meet in one cycle, the bit stays set.
-A vector is unmatched only against the slots allocated at the start of its
-handshake cycle.
+The stale and unmatched bits are set in the cycle after the handshake of the
+vector that causes them. A vector is unmatched only against the slots
+allocated at the start of its handshake cycle.
 
 Reset
 -----
 
-While ``rst_n`` is low, ``ctx_tready``, ``vec_tready`` and ``llr_tvalid`` are
-low and ``pready`` is low. Reset discards every context, buffered vector,
-vector in flight and buffered output beat, frees every slot, returns all 64
-credits and clears ERR. Register fields return to their reset values.
+While ``rst_n`` is low, ``ctx_tready``, ``vec_tready``, ``llr_tvalid`` and
+``pready`` are low. Reset discards every context, buffered vector, vector in
+flight and buffered output beat, frees every slot, returns all 64 credits and
+clears ERR. Register fields return to their reset values.
 
-Let E0 be the first rising edge at which ``rst_n`` is high. An APB transfer
-can complete at E0. The stream ports take their first beat at the edge after
-E0 at the earliest. After reset the upstream must restart both streams at a
-context boundary, with each context sent before its vectors.
+Let E0 be the first rising edge at which ``rst_n`` is high. ``pready`` is
+driven from a register and rises at E0, so an APB transfer completes at the
+edge after E0 at the earliest. A transfer whose access phase spans E0 gets
+one wait state and completes at the next edge. The stream ports take their
+first beat at the edge after E0 at the earliest. After reset the upstream
+must restart both streams at a context boundary, with each context sent
+before its vectors.
