@@ -1,9 +1,12 @@
 # slot ring and admission with a loader, pipeline and output model around them
-# slots: ownership, freeing of an idle closed slot, binding to open slots,
-# allocation order; unbounded (abc pdr)
+# slots: ownership, freeing of an idle closed slot, binding at the handshake to
+# the oldest live slot with the tag, closing by TLAST, admission only of a
+# loaded slot, allocation order; unbounded (k-induction, k = 8)
 # flow: admission spacing, credit range and count, progress of a ready head
 # vector; unbounded (k-induction, k = 12)
-# cover: a stale slot freed, an unmatched vector, a ready head admitted after the longest wait
+# cover: a stale slot freed, an unmatched vector, a ready head admitted after
+# the longest wait, a vector bound to a loading slot, a loading slot closed,
+# a vector of a closed slot admitted
 
 [tasks]
 slots
@@ -12,6 +15,7 @@ cover
 
 [options]
 slots: mode prove
+slots: depth 8
 flow: mode prove
 flow: depth 12
 cover: mode cover
@@ -19,7 +23,7 @@ cover: depth 24
 timeout 400
 
 [engines]
-slots: abc pdr
+slots: smtbmc bitwuzla
 flow: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 

@@ -45,10 +45,10 @@ module nks_admit_check
   logic [SLOTS-1:0] hold;
   logic [SLOT_W-1:0] oldest;
   logic [SLOTS-1:0] live;
-  logic [SLOTS-1:0] slot_open;
+  logic [SLOTS-1:0] slot_ready;
   logic [$clog2(SLOTS+1)-1:0] free_slots;
   logic close;
-  logic [SLOT_W-1:0] close_ptr;
+  logic [SLOT_W:0] close_count;
   logic bind_vector;
   logic [SLOT_W-1:0] bind_slot;
   logic release_valid;
@@ -69,7 +69,7 @@ module nks_admit_check
       .open_slot_i(open_slot),
       .hold_i(hold),
       .close_i(close),
-      .close_ptr_i(close_ptr),
+      .close_count_i(close_count),
       .bind_i(bind_vector),
       .bind_slot_i(bind_slot),
       .release_i(release_valid),
@@ -78,7 +78,7 @@ module nks_admit_check
       .alloc_free_o(alloc_free),
       .oldest_o(oldest),
       .live_o(live),
-      .open_o(slot_open),
+      .ready_o(slot_ready),
       .free_slots_o(free_slots)
   );
 
@@ -94,9 +94,9 @@ module nks_admit_check
       .slot_i(slot),
       .oldest_i(oldest),
       .live_i(live),
-      .open_i(slot_open),
+      .ready_i(slot_ready),
       .close_o(close),
-      .close_ptr_o(close_ptr),
+      .close_count_o(close_count),
       .bind_o(bind_vector),
       .bind_slot_o(bind_slot),
       .credit_i(credit),
@@ -141,23 +141,36 @@ module nks_admit_check
     end
   end
 
-  // vectors in flight, by slot, and credits
-  logic [COUNT_W-1:0] in_flight_q[SLOTS];
+  // vectors bound to each slot from their handshake, those still in the input buffer, and credits
+  logic [COUNT_W-1:0] bound_q[SLOTS];
+  logic [1:0] buffered[SLOTS];
   logic [COUNT_W-1:0] admitted_q;
   logic [COUNT_W-1:0] returned_q;
 
-  assign release_valid = release_request && in_flight_q[release_choice] != '0;
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      buffered[s] = '0;
+      for (int e = 0; e < 2; e++) begin
+        if (u_admit.filled_q[e] && !u_admit.buffer_q[e].unmatched && u_admit.buffer_q[e].slot == SLOT_W'(s)) begin
+          buffered[s] = buffered[s] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // only an admitted vector is released
+  assign release_valid = release_request && bound_q[release_choice] != COUNT_W'(buffered[release_choice]);
   assign release_slot = release_choice;
   assign credit = credit_request && admitted_q != returned_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int s = 0; s < SLOTS; s++) in_flight_q[s] <= '0;
+      for (int s = 0; s < SLOTS; s++) bound_q[s] <= '0;
       admitted_q <= '0;
       returned_q <= '0;
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
-        in_flight_q[s] <= in_flight_q[s] + COUNT_W'(bind_vector && bind_slot == SLOT_W'(s))
+        bound_q[s] <= bound_q[s] + COUNT_W'(bind_vector && bind_slot == SLOT_W'(s))
             - COUNT_W'(release_valid && release_slot == SLOT_W'(s));
       end
       admitted_q <= admitted_q + COUNT_W'(adm.valid);
@@ -195,8 +208,8 @@ module nks_admit_check
   logic [SLOTS-1:0] idle_closed_q;
   logic head_ready;
 
-  assign head_ready = u_admit.filled_q[0] && live[oldest] && slot_open[oldest]
-      && slot[oldest].tag == u_admit.head.tag && free_credits != '0;
+  assign head_ready = u_admit.filled_q[0]
+      && (u_admit.head.unmatched || slot_ready[u_admit.head.slot]) && free_credits != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -206,21 +219,57 @@ module nks_admit_check
     end else begin
       if (adm.valid) since_admit_q <= 3'd1;
       else if (since_admit_q != 3'd7) since_admit_q <= since_admit_q + 1'b1;
-      if (head_ready && !bind_vector) waited_q <= waited_q + 1'b1;
+      if (head_ready && !u_admit.admit) waited_q <= waited_q + 1'b1;
       else waited_q <= '0;
       for (int s = 0; s < SLOTS; s++) begin
-        idle_closed_q[s] <= u_ring.state_q[s] == 2'd3 && in_flight_q[s] == '0
+        idle_closed_q[s] <= u_ring.state_q[s] == 2'd3 && bound_q[s] == '0
             && !u_ring.pending_q[s] && !hold[s];
       end
     end
   end
 
+  // binding outcome of the vector at the port
+  logic [SLOTS-1:0] tag_live;
+  logic [SLOTS-1:0] tag_before_target;
+  logic bound_last_q;
+  logic [SLOT_W-1:0] bound_slot_q;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      tag_live[s] = live[s] && slot[s].tag == vec_tuser;
+      tag_before_target[s] = tag_live[s] && SLOT_W'(SLOT_W'(s) - oldest) < SLOT_W'(bind_slot - oldest);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bound_last_q <= 1'b0;
+      bound_slot_q <= '0;
+    end else begin
+      bound_last_q <= bind_vector && vec_tlast;
+      bound_slot_q <= bind_slot;
+    end
+  end
+
 `ifdef NKS_ADMIT_SLOTS
-  // exclusive ownership
+  // exclusive ownership, counting vectors from their handshake
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
     always_comb begin
-      if (rst_n && u_ring.state_q[s] == 2'd0) assert (in_flight_q[s] == '0);
-      if (rst_n && alloc && alloc_ptr == SLOT_W'(s)) assert (in_flight_q[s] == '0);
+      if (rst_n && u_ring.state_q[s] == 2'd0) assert (bound_q[s] == '0);
+      if (rst_n && alloc && alloc_ptr == SLOT_W'(s)) assert (bound_q[s] == '0);
+    end
+
+    // induction invariants: the ring counts every bound vector, and a buffered one is not yet released
+    always_comb begin
+      if (rst_n) begin
+        assert (COUNT_W'(u_ring.count_q[s]) == bound_q[s]);
+        assert (bound_q[s] >= COUNT_W'(buffered[s]));
+      end
+    end
+
+    // the output buffer limits the vectors in flight, and no more than that are bound here
+    always_comb begin
+      if (rst_n && bound_q[s] >= COUNT_W'(OUT_DEPTH)) assume (!vec_tvalid);
     end
 
     // an idle closed slot is freed in the next cycle
@@ -229,13 +278,33 @@ module nks_admit_check
     end
   end
 
+  // a vector binds at its handshake to the oldest live slot with its tag, and never without one
   always_comb begin
-    if (rst_n && bind_vector) assert (slot_open[bind_slot]);
+    if (rst_n && bind_vector) begin
+      assert (tag_live[bind_slot]);
+      assert (tag_before_target == '0);
+    end
+    if (rst_n && err_unmatched) assert (tag_live == '0);
+    if (rst_n && live == '0) assert (!vec_tready);
+  end
+
+  // TLAST closes the bound slot
+  always_comb begin
+    if (rst_n && bound_last_q) assert (u_ring.state_q[bound_slot_q] == 2'd3);
+  end
+
+  // a bound vector is admitted only once its slot has loaded
+  always_comb begin
+    if (rst_n && u_admit.admit && !u_admit.head.unmatched) begin
+      assert (slot_ready[u_admit.head.slot]);
+      assert (bound_q[u_admit.head.slot] != '0);
+    end
   end
 
   // allocation in ring order
   always_comb begin
     if (rst_n) assert (alloc_ptr == allocated_q[SLOT_W-1:0]);
+    if (rst_n) assert (!u_admit.filled_q[1] || u_admit.filled_q[0]);
   end
 `endif
 
@@ -263,6 +332,7 @@ module nks_admit_check
   // a slot closed as stale is freed
   logic [SLOTS-1:0] stale_closed_q;
   logic [SLOTS-1:0] slot_free;
+  logic [SLOTS-1:0] slot_loading;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) stale_closed_q <= '0;
@@ -270,7 +340,10 @@ module nks_admit_check
   end
 
   always_comb begin
-    for (int s = 0; s < SLOTS; s++) slot_free[s] = u_ring.state_q[s] == 2'd0;
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_free[s] = u_ring.state_q[s] == 2'd0;
+      slot_loading[s] = u_ring.state_q[s] == 2'd1;
+    end
   end
 
   always_comb begin
@@ -278,7 +351,11 @@ module nks_admit_check
       cover (err_stale);
       cover ((stale_closed_q & slot_free) != '0);
       cover (err_unmatched);
-      cover (waited_q == 3'(PERIOD - 1) && bind_vector);
+      cover (waited_q == 3'(PERIOD - 1) && u_admit.admit);
+      cover (bind_vector && u_ring.state_q[bind_slot] == 2'd1);
+      cover ((u_ring.closing & slot_loading) != '0);
+      cover (u_admit.admit && !u_admit.head.unmatched && u_ring.state_q[u_admit.head.slot] == 2'd3
+          && bound_q[u_admit.head.slot] == COUNT_W'(1) && u_ring.pending_q == '0);
     end
   end
 `endif

@@ -1,4 +1,5 @@
-# streams closed in reset and at the first edge after it; unbounded (k-induction, k = 2)
+# streams and APB closed in reset and at the first edge after it, APB ready
+# from the second edge; unbounded (k-induction, k = 2)
 
 [options]
 mode prove

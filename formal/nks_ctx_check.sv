@@ -83,13 +83,14 @@ module nks_ctx_check
     else reset_q <= 1'b0;
   end
 
-  // no stream transfer in reset or at the first edge after it
+  // no transfer on any port in reset or at the first edge after it
   always_comb begin
     if (!rst_n || reset_q) begin
       assert (!ctx_tready);
       assert (!vec_tready);
     end
-    if (!rst_n) assert (!pready);
+    if (!rst_n || reset_q) assert (!pready);
+    if (rst_n && !reset_q) assert (pready);
     if (!rst_n) assert (!adm.valid);
   end
 

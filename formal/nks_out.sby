@@ -1,5 +1,6 @@
-# order: beats in vid order and once each, occupancy, credits, slot release and
-# presentation of a waiting beat; unbounded (k-induction, k = 8)
+# order: beats in vid order and once each, occupancy, credits returned a cycle
+# after their beat, slot release and presentation of a waiting beat; unbounded
+# (k-induction, k = 8)
 # hold: a stalled beat is held with its data; unbounded (k-induction, k = 8)
 
 [tasks]

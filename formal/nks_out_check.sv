@@ -152,11 +152,14 @@ module nks_out_check
 
   // credits
   always_comb begin
-    if (rst_n) assert (written_q - credited_q == COUNT_W'(occupancy) + COUNT_W'(llr_tvalid));
+    if (rst_n) begin
+      assert (written_q - credited_q == COUNT_W'(occupancy) + COUNT_W'(llr_tvalid) + COUNT_W'(credit));
+    end
   end
 
+  // a credit returns in the cycle after its beat is taken
   always_comb begin
-    if (rst_n) assert (credit == taken);
+    if (rst_n) assert (credit == taken_q);
   end
 
   // a waiting beat is presented once the port is free

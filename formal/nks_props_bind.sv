@@ -92,10 +92,10 @@ module nks_out_props
   // credits
   out_credits_match_free_entries :
   assert property (@(posedge clk) disable iff (!rst_n)
-    written_q - credited_q == occupancy + COUNT_W'(llr_tvalid));
+    written_q - credited_q == occupancy + COUNT_W'(llr_tvalid) + COUNT_W'(credit_o));
 
   out_credit_per_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) credit_o == taken);
+  assert property (@(posedge clk) disable iff (!rst_n) credit_o == taken_q);
 
   out_release_on_bound_write :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -129,7 +129,8 @@ module nks_ring_props
     input logic [SLOT_W-1:0] bind_slot_i,
     input logic release_i,
     input logic [SLOT_W-1:0] release_slot_i,
-    input logic [SLOTS-1:0] open_o,
+    input logic [SLOTS-1:0] live_o,
+    input logic [SLOTS-1:0] ready_o,
     input logic [SLOTS-1:0][1:0] state,
     input logic [SLOTS-1:0] pending_q
 );
@@ -170,8 +171,14 @@ module nks_ring_props
           |=> state[s] == STATE_FREE);
   end
 
-  ring_bind_only_open :
-  assert property (@(posedge clk) disable iff (!rst_n) bind_i |-> open_o[bind_slot_i]);
+  ring_bind_only_live :
+  assert property (@(posedge clk) disable iff (!rst_n) bind_i |-> live_o[bind_slot_i]);
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_ready
+    ring_ready_when_loaded :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ready_o[s] == (state[s] != STATE_FREE && !pending_q[s]));
+  end
 
   ring_alloc_in_ring_order :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_ptr_o == allocated_q);
@@ -186,12 +193,22 @@ module nks_admit_props
     input logic adm_valid,
     input logic credit_i,
     input logic [$clog2(OUT_DEPTH+1)-1:0] free_credits_o,
-    input logic bind_o,
+    input logic admit,
     input logic head_valid,
-    input logic [TAG_W-1:0] head_tag,
-    input logic [TAG_W-1:0] oldest_tag,
-    input logic oldest_live,
-    input logic oldest_open
+    input logic head_unmatched,
+    input logic [SLOT_W-1:0] head_slot,
+    input logic vec_tready,
+    input logic [TAG_W-1:0] vec_tuser,
+    input logic vec_tlast,
+    input logic [SLOTS-1:0][TAG_W-1:0] slot_tag,
+    input logic [SLOT_W-1:0] oldest_i,
+    input logic [SLOTS-1:0] live_i,
+    input logic [SLOTS-1:0] ready_i,
+    input logic bind_o,
+    input logic [SLOT_W-1:0] bind_slot_o,
+    input logic close_o,
+    input logic [SLOT_W:0] close_count_o,
+    input logic err_unmatched_o
 );
 
   localparam int COUNT_W = VID_W + 1;
@@ -203,9 +220,18 @@ module nks_admit_props
   logic [2:0] since_admit_q;
   logic [2:0] waited_q;
   logic head_ready;
+  logic [SLOTS-1:0] tag_live;
+  logic [SLOTS-1:0] tag_before_target;
 
-  assign head_ready = head_valid && oldest_live && oldest_open && oldest_tag == head_tag
-      && free_credits_o != '0;
+  assign head_ready = head_valid && (head_unmatched || ready_i[head_slot]) && free_credits_o != '0;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      tag_live[s] = live_i[s] && slot_tag[s] == vec_tuser;
+      tag_before_target[s] = tag_live[s]
+          && SLOT_W'(SLOT_W'(s) - oldest_i) < SLOT_W'(bind_slot_o - oldest_i);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -218,11 +244,32 @@ module nks_admit_props
       returned_q <= returned_q + COUNT_W'(credit_i);
       if (adm_valid) since_admit_q <= 3'd1;
       else if (since_admit_q != 3'd7) since_admit_q <= since_admit_q + 1'b1;
-      if (head_ready && !bind_o) waited_q <= waited_q + 1'b1;
+      if (head_ready && !admit) waited_q <= waited_q + 1'b1;
       else waited_q <= '0;
     end
   end
 
+  // binding at the handshake
+  admit_bind_oldest_live_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bind_o |-> tag_live[bind_slot_o] && tag_before_target == '0);
+
+  admit_unmatched_without_live_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) err_unmatched_o |-> tag_live == '0);
+
+  admit_no_vector_without_live_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) live_i == '0 |-> !vec_tready);
+
+  admit_last_closes_bound_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bind_o && vec_tlast |-> close_o
+        && close_count_o == {1'b0, SLOT_W'(bind_slot_o - oldest_i)} + 1'b1);
+
+  admit_only_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    admit |-> head_unmatched || ready_i[head_slot]);
+
+  // spacing, credits and progress
   admit_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) adm_valid |-> since_admit_q >= 3'(PERIOD));
 
@@ -260,7 +307,10 @@ module nks_ctx_props
   assert property (@(posedge clk) !rst_n || reset_q |-> !ctx_tready && !vec_tready);
 
   ctx_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !pready && !adm_valid);
+  assert property (@(posedge clk) !rst_n || reset_q |-> !pready && !adm_valid);
+
+  ctx_apb_ready_after_first_edge :
+  assert property (@(posedge clk) rst_n && !reset_q |-> pready);
 
 endmodule
 
@@ -380,7 +430,8 @@ bind nks_ctx_ring nks_ring_props u_ring_props (
     .bind_slot_i(bind_slot_i),
     .release_i(release_i),
     .release_slot_i(release_slot_i),
-    .open_o(open_o),
+    .live_o(live_o),
+    .ready_o(ready_o),
     .state({
       state_q[7], state_q[6], state_q[5], state_q[4], state_q[3], state_q[2], state_q[1], state_q[0]
     }),
@@ -393,12 +444,31 @@ bind nks_admit nks_admit_props u_admit_props (
     .adm_valid(adm_o.valid),
     .credit_i(credit_i),
     .free_credits_o(free_credits_o),
-    .bind_o(bind_o),
+    .admit(admit),
     .head_valid(filled_q[0]),
-    .head_tag(head.tag),
-    .oldest_tag(slot_i[oldest_i].tag),
-    .oldest_live(live_i[oldest_i]),
-    .oldest_open(open_i[oldest_i])
+    .head_unmatched(head.unmatched),
+    .head_slot(head.slot),
+    .vec_tready(vec_tready),
+    .vec_tuser(vec_tuser),
+    .vec_tlast(vec_tlast),
+    .slot_tag({
+      slot_i[7].tag,
+      slot_i[6].tag,
+      slot_i[5].tag,
+      slot_i[4].tag,
+      slot_i[3].tag,
+      slot_i[2].tag,
+      slot_i[1].tag,
+      slot_i[0].tag
+    }),
+    .oldest_i(oldest_i),
+    .live_i(live_i),
+    .ready_i(ready_i),
+    .bind_o(bind_o),
+    .bind_slot_o(bind_slot_o),
+    .close_o(close_o),
+    .close_count_o(close_count_o),
+    .err_unmatched_o(err_unmatched_o)
 );
 
 bind nks_ctx nks_ctx_props u_ctx_props (
