@@ -221,7 +221,14 @@ void Bench::start_reset(int cycles, int e0_addr, bool e0_write, uint32_t e0_data
   release_cycle_ = cycle_;
   drive();
   step();
+  // pready rises at E0, so an access set up in reset waits one cycle and completes at the next edge
   if (e0_addr >= 0) {
+    if (apb_done_) check(false, "APB access completed at the first edge after reset, while pready was low");
+    // the streams can take their first beat at the same edge, which the model applies before the
+    // read, so the tests check this read against the reset values instead
+    apb_against_model_ = false;
+    step();
+    apb_against_model_ = true;
     e0_read_done = apb_done_;
     e0_read_data = apb_rdata_;
     apb_done_ = false;
@@ -265,8 +272,8 @@ void Bench::sample_and_clock() {
     if (top_->ctx_tready || top_->vec_tready || top_->llr_tvalid || top_->pready) {
       check(false, "a ready, llr_tvalid or pready is high during reset");
     }
-  } else if (!top_->pready) {
-    check(false, "pready low while rst_n is high");
+  } else if (!top_->pready && !e0) {
+    check(false, "pready low after the first edge after reset");
   }
   if (irq_quiet_ && running && top_->irq) check(false, "irq raised with no fault");
   if (running && !enable_ && cycle_ > disable_cycle_ && (top_->ctx_tready || top_->vec_tready)) {

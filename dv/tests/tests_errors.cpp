@@ -473,13 +473,13 @@ void bind_early(Bench* bench, const Options& options) {
   bench->scenario.vectors[vectors_of(*bench, loading)].after_beats = 1;
   plan.early(waiting, 0);
 
-  // vectors before any context fill the input buffer and wait
+  // vectors before any context wait at the port, because no slot is allocated
   bench->traffic.context_limit = 0;
   bench->run(400);
-  bench->check(bench->sent_vectors() == 2, std::to_string(bench->sent_vectors()) +
-                                               " vectors accepted before any context, the input buffer holds 2");
+  bench->check(bench->sent_vectors() == 0,
+               std::to_string(bench->sent_vectors()) + " vectors accepted before any context was allocated");
   bench->check(bench->received_vectors() == 0 && !bench->llr_valid(), "a beat left before any context arrived");
-  expect_status(bench, status_value(8, 64, true), "vectors waiting before any context", false);
+  expect_status(bench, status_value(8, 64, false), "vectors waiting at the port before any context", false);
   if (!run_phase(bench, 1)) return;
 
   // a vector waiting while its slot loads slowly
