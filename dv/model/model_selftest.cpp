@@ -648,9 +648,33 @@ void test_binding() {
   {
     Model model(build);
     model.vector_beat(kVector, 2, true);
-    check(!model.pop(&beat), "vector before any context waits");
-    send_context(model, build, second);
+    check_equal(model.violations().size(), size_t{1}, "vector with no slot loading or open is flagged");
+  }
+
+  {
+    Model model(build);
+    std::vector<uint64_t> beats = encode_context(build, second);
+    model.context_beat(beats[0], false);
+    model.vector_beat(kVector, 2, true);
+    check(!model.pop(&beat), "vector bound to a loading slot waits");
+    check(model.slot_state(0) == Model::SlotState::kClosed, "TLAST closes the loading slot");
+    for (size_t index = 1; index < beats.size(); ++index) model.context_beat(beats[index], index + 1 == beats.size());
     check(model.pop(&beat) && beat == detect(build, second, kVector, 2, true, kDefaultAlpha), "waiting vector binds");
+    check_equal(model.free_slots(), 8, "closed slot freed once its packet has ended");
+    check(model.violations().empty(), "no violation with a vector bound to a loading slot");
+  }
+
+  {
+    Model model(build);
+    std::vector<uint64_t> beats = encode_context(build, first);
+    model.context_beat(beats[0], false);
+    model.vector_beat(kVector, 2, true);
+    check(model.pop(&beat), "vector matching no allocated slot leaves at once");
+    check_beat(beat, error_beat(2, true), "unmatched while the oldest slot loads");
+    for (size_t index = 1; index < beats.size(); ++index) model.context_beat(beats[index], index + 1 == beats.size());
+    send_context(model, build, second);
+    check(!model.pop(&beat), "a later context does not rescue an unmatched vector");
+    check_equal(model.err_bits(), 0x8u, "unmatched bit without stale");
   }
 
   {
@@ -899,6 +923,7 @@ void test_reset_and_enable() {
   model.vector_beat(kVector, context.tag, true);
   check(model.pop(&beat) && beat == detect(build, context, kVector, context.tag, true, kDefaultAlpha), "traffic after reset");
 
+  send_context(model, build, context);
   model.apb_write(0x008, 0, 0x1, nullptr);
   model.vector_beat(kVector, context.tag, true);
   check_equal(model.violations().size(), size_t{1}, "vector while disabled is flagged");

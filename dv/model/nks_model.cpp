@@ -616,22 +616,25 @@ void Model::finish_packet(Slot& slot) {
     err_ |= kErrHeader;
     slot.poisoned = true;
   }
-  slot.state = SlotState::kOpen;
+  // a slot closed while it loaded stays closed
+  if (slot.state == SlotState::kLoading) slot.state = SlotState::kOpen;
   slot.ended = true;
   current_slot_ = -1;
-  bind_pending();
+  flush();
 }
 
 void Model::vector_beat(const int16_t z[8], uint8_t tag, bool last) {
-  if (!enabled()) violations_.push_back("vector beat accepted while disabled");
-  if (input_.size() >= 2) violations_.push_back("vector accepted with two undecided vectors buffered");
+  if (!enabled()) violations_.push_back("vector accepted while disabled");
+  if (input_.size() >= 2) violations_.push_back("vector accepted with two vectors waiting for their slot to load");
+  if (oldest_open_slot() < 0) violations_.push_back("vector accepted with no slot loading or open");
 
   Pending vector;
   std::copy(z, z + 8, vector.z);
   vector.tag = tag;
   vector.last = last;
+  vector.slot = bind(tag, last);
   input_.push_back(vector);
-  bind_pending();
+  flush();
 }
 
 int Model::oldest_open_slot() const {
@@ -641,49 +644,51 @@ int Model::oldest_open_slot() const {
   return -1;
 }
 
-void Model::bind_pending() {
+// binding at the handshake, against loading and open slots alike
+int Model::bind(uint8_t tag, bool last) {
+  int target = -1;
+  bool past_oldest = false;
+  int oldest = oldest_open_slot();
+  for (int slot : age_) {
+    if (slot == oldest) past_oldest = true;
+    if (!past_oldest || slots_[slot].state == SlotState::kClosed) continue;
+    if (slots_[slot].fields.tag == tag) {
+      target = slot;
+      break;
+    }
+  }
+
+  if (target < 0) {
+    err_ |= kErrUnmatched;
+    return -1;
+  }
+  if (target != oldest) {
+    for (int slot : age_) {
+      if (slot == target) break;
+      slots_[slot].state = SlotState::kClosed;
+    }
+    err_ |= kErrStale;
+  }
+  if (last) slots_[target].state = SlotState::kClosed;
+  ++slots_[target].waiting;
+  release_closed();
+  return target;
+}
+
+// vectors leave in handshake order, each once its slot has loaded
+void Model::flush() {
   while (!input_.empty()) {
     const Pending& vector = input_.front();
-
-    int oldest = oldest_open_slot();
-    if (oldest < 0 || slots_[oldest].state == SlotState::kLoading) return;
-
-    if (slots_[oldest].fields.tag == vector.tag) {
-      emit(vector, oldest);
-      if (vector.last) slots_[oldest].state = SlotState::kClosed;
-      input_.pop_front();
-      release_closed();
-      continue;
+    if (vector.slot >= 0 && !slots_[vector.slot].ended) break;
+    if (vector.slot < 0) {
+      output_.push_back(error_beat(vector.tag, vector.last));
+    } else {
+      emit(vector, vector.slot);
+      --slots_[vector.slot].waiting;
     }
-
-    int younger = -1;
-    bool past_oldest = false;
-    for (int slot : age_) {
-      if (slot == oldest) {
-        past_oldest = true;
-        continue;
-      }
-      if (!past_oldest || slots_[slot].state == SlotState::kClosed) continue;
-      if (slots_[slot].fields.tag == vector.tag) {
-        younger = slot;
-        break;
-      }
-    }
-
-    if (younger >= 0) {
-      for (int slot : age_) {
-        if (slot == younger) break;
-        if (slots_[slot].state != SlotState::kClosed) slots_[slot].state = SlotState::kClosed;
-      }
-      err_ |= kErrStale;
-      release_closed();
-      continue;
-    }
-
-    err_ |= kErrUnmatched;
-    output_.push_back(error_beat(vector.tag, vector.last));
     input_.pop_front();
   }
+  release_closed();
 }
 
 void Model::emit(const Pending& vector, int slot_index) {
@@ -698,7 +703,7 @@ void Model::emit(const Pending& vector, int slot_index) {
 void Model::release_closed() {
   for (auto it = age_.begin(); it != age_.end();) {
     Slot& slot = slots_[*it];
-    if (slot.state == SlotState::kClosed && slot.ended) {
+    if (slot.state == SlotState::kClosed && slot.ended && slot.waiting == 0) {
       slot.state = SlotState::kFree;
       it = age_.erase(it);
     } else {

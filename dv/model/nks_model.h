@@ -114,21 +114,17 @@ SoftResult detect_double(const Build& build, const ContextFields& context, const
 // Whole-block model, driven by the handshakes seen at the ports.
 //
 // Feed every transfer in the order of the clock edges at which it happens. At one edge, feed
-// stream handshakes before the APB access, because a context takes its prune-1 alphas before a
-// write completing at that edge, and enable takes effect from the next cycle.
+// the vector handshake first, because a vector does not see a context beat accepted at the same
+// edge, then the context beat, then the APB access, because a context takes its prune-1 alphas
+// before a write completing at that edge, and enable takes effect from the next cycle.
 //
-// The model binds a vector as soon as the handshake order decides it. Two outcomes also depend
-// on cycle timing, and the harness must keep clear of them:
-//  - An unmatched vector (rule 5) is resolved at once. The block decides when the vector is
-//    admitted, and a context header with the vector's tag accepted before then rescues it
-//    under rule 4. After sending a vector whose tag can match no allocated slot, hold the
-//    context stream until that vector's output beat has been seen.
-//  - ERR bits are set at the handshake that causes them, and a slot is freed as soon as it
-//    closes. The block does both some cycles later. Read or clear ERR and read STATUS only when
-//    the block is idle (no stream transfer for at least 256 cycles and every expected beat
-//    popped).
-// pop() returns the next expected LLR beat once its binding is decided. Call it when the LLR
-// beat is accepted, which also returns the credit.
+// A vector binds at its handshake, to a loading or an open slot, and its beat is formed once
+// that slot's packet has ended. ERR bits are set at the handshake that causes them, and a slot
+// is freed as soon as it is closed, its packet has ended and no bound vector waits for it. The
+// block does both some cycles later, so read or clear ERR and read STATUS only when the block is
+// idle (no stream transfer for at least 256 cycles and every expected beat popped).
+// pop() returns the next expected LLR beat once it is formed. Call it when the LLR beat is
+// accepted, which also returns the credit.
 class Model {
  public:
   explicit Model(const Build& build);
@@ -160,6 +156,7 @@ class Model {
     SlotState state = SlotState::kFree;
     bool poisoned = false;
     bool ended = false;
+    int waiting = 0;
     int beats = 0;
     uint64_t words[16] = {};
     uint32_t alpha_regs[2] = {};
@@ -169,10 +166,12 @@ class Model {
     int16_t z[8];
     uint8_t tag;
     bool last;
+    int slot;
   };
 
   void finish_packet(Slot& slot);
-  void bind_pending();
+  int bind(uint8_t tag, bool last);
+  void flush();
   int oldest_open_slot() const;
   void emit(const Pending& vector, int slot);
   void release_closed();

@@ -337,11 +337,26 @@ void Bench::sample_and_clock() {
     context_->gotError(false);
   }
 
-  // stream handshakes first, then the output, then APB
+  // stream handshakes first, vector before context, then the output, then APB
   if (verbose && (ctx_fire || vec_fire || llr_fire || apb_fire)) {
     std::printf("cycle %ld:%s%s%s%s\n", cycle_, ctx_fire ? (" context " + hex(ctx_data) + (ctx_last ? " last" : "")).c_str() : "",
                 vec_fire ? (" vector " + std::to_string(next_vector_)).c_str() : "", llr_fire ? " beat" : "",
                 apb_fire ? (" apb " + hex(apb_addr_)).c_str() : "");
+  }
+  // a vector does not see a context beat accepted at the same edge
+  if (vec_fire) {
+    vec_fired_ = true;
+    const VectorItem& vector = scenario.vectors[next_vector_];
+    model.vector_beat(vector.z, vector.tag, vector.last);
+    handshake_cycles.resize(scenario.vectors.size(), -1);
+    qualified_.resize(scenario.vectors.size(), false);
+    handshake_cycles[next_vector_] = cycle_;
+    long opened = context_done_cycle_.size() > static_cast<size_t>(vector.context)
+                      ? context_done_cycle_[vector.context]
+                      : -1;
+    qualified_[next_vector_] = in_flight_.empty() && opened >= 0 && cycle_ - opened >= 9;
+    in_flight_.push_back(next_vector_);
+    ++handshakes_;
   }
   if (ctx_fire) {
     ctx_fired_ = true;
@@ -356,20 +371,6 @@ void Bench::sample_and_clock() {
       context_done_cycle_.resize(scenario.contexts.size(), -1);
       context_done_cycle_[next_context_] = cycle_;
     }
-  }
-  if (vec_fire) {
-    vec_fired_ = true;
-    const VectorItem& vector = scenario.vectors[next_vector_];
-    model.vector_beat(vector.z, vector.tag, vector.last);
-    handshake_cycles.resize(scenario.vectors.size(), -1);
-    qualified_.resize(scenario.vectors.size(), false);
-    handshake_cycles[next_vector_] = cycle_;
-    long opened = context_done_cycle_.size() > static_cast<size_t>(vector.context)
-                      ? context_done_cycle_[vector.context]
-                      : -1;
-    qualified_[next_vector_] = in_flight_.empty() && opened >= 0 && cycle_ - opened >= 9;
-    in_flight_.push_back(next_vector_);
-    ++handshakes_;
   }
   if (llr_fire) {
     if (in_flight_.empty()) {
