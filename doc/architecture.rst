@@ -73,15 +73,31 @@ error vector runs the full schedule with every slot empty.
 Per-row tables
 --------------
 
-The loader builds, for every slot and row, the grid multiples
-``rg * k`` for k = 1 to 16 (odd k are points, even k are midpoints), the step
-``8 rg^2``, the column of raw R entries above the diagonal, the multiples of
-the sub-diagonal entry by every odd symbol, the threshold coefficient, the
-row's modulation and its active flag. All multiples are formed with shifted
-adds as the beats arrive. The tables are flip-flops and stay stable from the
-cycle a slot opens until it is freed. Every expand, cancel and Babai stage
-latches the slice of its vector's slot when the vector's first slot arrives,
-so reads of the ring never meet.
+The loader builds, for every slot and row, the exact multiples ``r * k`` for
+k = 1 to 16 of the raised diagonal ``r = max(16, R_kk)`` (odd k are points,
+even k are midpoints), the step ``8 r^2`` at its full 33 bits, the column of
+raw R entries above the diagonal, the multiples of the sub-diagonal entry by
+every odd symbol, the threshold coefficient, the row's modulation and its
+active flag. All multiples are formed with shifted adds as the beats arrive.
+The tables are flip-flops and stay stable from the cycle a slot is loaded
+until it is freed. Every expand, cancel and Babai stage latches the slice of
+its vector's slot when the vector's first slot arrives, so reads of the ring
+never meet.
+
+Metric arithmetic
+-----------------
+
+Residuals are exact. Expand forms ``e = b - r s`` for every point from the
+exact S value and the exact multiples, and only the square is quantized: a
+child's metric is its parent's plus ``floor(e^2 / 64)``. Each zig-zag side
+carries the wide sum ``W = parent * 64 + e^2`` of its head at 31 bits,
+saturating at ``2^30``, and its forward difference. The merge bank advances a
+side by adding the difference to ``W`` and ``8 r^2`` to the difference, and
+takes the child's metric as ``W`` shifted down by six, so the low bits are
+never lost between children. Differences are formed at full signed width
+from unsaturated squares and clamped only afterwards, and only sums of
+non-negative terms saturate. The Babai unit uses the same increments, so its
+partial distances equal the search's metrics for the same path.
 
 Cancellation schedule
 ---------------------

@@ -5,7 +5,9 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each finding below was worked as a concrete case,
 the plan was changed, and the change is now part of the specification or the
 microarchitecture. A second reading of the plan added cases S1 to S3. The
-last column says which test or run covers each row and whether it has run.
+change to exact residual metrics, the threshold floor, slot announcement and
+merge payloads was reviewed the same way and added DR14 to DR16. The last
+column says which test or run covers each row and whether it has run.
 
 .. list-table::
    :header-rows: 1
@@ -52,13 +54,14 @@ last column says which test or run covers each row and whether it has run.
        every top-level child whenever the first squared error exceeds 0.2 C,
        for about a quarter of vectors at any SNR.
      - high
-     - The threshold is floored at the Babai path's own partial distance, so
-       the top level can never empty. Deeper levels still can.
-     - Model self-test with a list emptied at a deeper level, and the
-       top-level ``case`` test with aggressive pruning, which falls back
-       bit-exact. ``make perf-prune`` measured a fallback rate of 0 % with
-       the floor and 63.6 % without it. The BER loss target of the first
-       alpha set is missed (see the known issues).
+     - The threshold is floored halfway between the Babai path's own
+       partial distance and C, so the top level can never empty. Deeper
+       levels still can.
+     - The top-level test ``deep_fallback`` on both builds, where pruned
+       contexts empty a deeper level and fall back bit-exact. The floor
+       study of ``make perf-floors`` (model) gives 63.6 % fallbacks with no
+       floor, 0.39 dB loss with the floor at the partial distance and
+       0.07 dB with the chosen floor. ``make perf-prune`` measures the RTL.
    * - DR5
      - Binding by the oldest open slot with the vector's tag waits forever
        after a lost context packet, and after a lost vector TLAST binds every
@@ -80,8 +83,8 @@ last column says which test or run covers each row and whether it has run.
      - A two-layer context on the large build carries zero inactive
        diagonals, which the non-positive diagonal check poisoned.
      - high
-     - Only active diagonals are checked. A negative one is a fault and a
-       zero one is raised to one grid step.
+     - Only active diagonals are checked. A negative one is a fault, and
+       one below 16, zero included, is raised to 16.
      - Top-level tests with fewer layers than the build, and the directed
        header-fault test with zero active and negative inactive diagonals.
    * - DR8
@@ -89,11 +92,11 @@ last column says which test or run covers each row and whether it has run.
        lower side's first difference came out small, so a far child ranked
        as near.
      - high
-     - Squares, ``8 rg^2`` and differences are held at one above the metric
-       maximum instead of being cut to 24 bits, and only metric sums
-       saturate.
-     - Expand unit checks at full-scale rg, and the top-level test
-       ``full_scale_diagonal`` with K up to the build's K max.
+     - ``8 r^2`` is exact in the tables, differences are formed at full
+       width before any clamp, and only sums of non-negative terms saturate
+       (see also DR15).
+     - The top-level test ``full_scale_diagonal`` with K up to the build's
+       K max, with b one LSB above a point, on both builds.
    * - DR9
      - The ring tables were missing from the storage budget, and four expand
        engines, cancel and Babai read one level's tables in the same cycle.
@@ -150,8 +153,8 @@ last column says which test or run covers each row and whether it has run.
      - Stale recovery could bind a vector to a younger slot that is still
        loading, so the search used the previous context's tables.
      - high
-     - After closing stale slots the binding rules are applied again, so the
-       vector waits while the match is loading.
+     - A vector binds at its handshake, also to a slot that is still
+       loading, and waits in the input buffer until that slot is loaded.
      - Directed test on both builds with a lost TLAST followed by a slowly
        sent context whose vector waits at the head from its first, second or
        second-to-last beat.
@@ -164,3 +167,37 @@ last column says which test or run covers each row and whether it has run.
        lower symbol, also under saturation.
      - Model self-test of the saturated QPSK case, and the top-level tests
        ``saturated_order`` and ``near_zero_diagonal``.
+   * - DR14
+     - 16-QAM with the diagonal raised to 1, b = 0 and K = 2: the squares
+       1, 1, 9 and 9 all floor to metric 0, so the required order keeps -3
+       and -1 where zig-zag keeps -1 and +1. QPSK with R_kk = 4 and b = 1
+       flips its order the same way.
+     - high
+     - An active diagonal below 16, zero included, is raised to 16. Two
+       different squares of one parent then differ by at least 64 and never
+       share a metric.
+     - The top-level test ``raised_diagonal`` on both builds (R_kk = 0, 1, 4,
+       15 and 16 with b near zero and on a midpoint, and both cases above),
+       bit-exact against the model, and the model self-test.
+   * - DR15
+     - 16-QAM, R_kk = 12,000 and z = -12,000: with ``8 R_kk^2`` saturated at
+       30 bits the lower side's first difference is clamped, so -3 swaps
+       rank with +1. At R_kk = 16,000 and b = -15,999 the third child gets
+       778,216 instead of 16,001,000 and ranks as near.
+     - high
+     - ``8 R_kk^2`` is exact in the tables, first differences are formed at
+       full signed width from unsaturated squares and clamped only after,
+       and saturation applies only to sums of non-negative terms.
+     - The top-level test ``large_diagonal`` on both builds (R_kk = 12,000,
+       16,000 and 16,383 with b on and beside a point), the merge testbench
+       at the same values, and the model self-test.
+   * - DR16
+     - 64-QAM, R_kk = 100 and b = -97: the lower side has e = 3, 203 and 403,
+       so metrics 0, 643 and 2,537, but adding ``floor(difference / 64)`` to
+       the previous metric gives 2,536 for the third child.
+     - high
+     - Each side carries the wide sum ``parent * 64 + e^2`` and the child's
+       metric is that sum shifted down, so no floor is ever added.
+     - The top-level test ``side_residual`` on both builds, which also checks
+       the LLR against the metric 2,537, the merge testbench case with the
+       same numbers, and random full-K tests at 16-QAM and above.
