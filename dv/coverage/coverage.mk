@@ -10,16 +10,18 @@ VERILATOR_COVERAGE ?= verilator_coverage
 COVERAGE_PYTHON ?= python3
 
 COVERAGE_OPTIONS := --coverage-line --coverage-user
-COVERAGE_BINDS := $(abspath dv/coverage/nks_cover_top.sv dv/coverage/nks_cover_load.sv \
-  dv/coverage/nks_cover_admit.sv dv/coverage/nks_cover_merge.sv)
 COVERAGE_MERGE_BINDS := $(abspath dv/coverage/nks_cover_merge.sv)
-COVERAGE_DATA := $(COVERAGE_BUILD)/data
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions
 
-# The bind files follow the file lists, because they import the package.
+# The top-level data come from the test run of the default list on the
+# Verilator models, which carry the counters and cover points (dv/dv.mk).
+# Only the merge testbench is built again, with Verilator and the counters.
 # Every run set is merged on its own, so that cover points are reported per
 # build, and the three merged files are summed for lines and branches.
 COVERAGE_SETS := large small merge
+COVERAGE_DATA_large := $(BUILD)/dv/coverage/large
+COVERAGE_DATA_small := $(BUILD)/dv/coverage/small
+COVERAGE_DATA_merge := $(COVERAGE_BUILD)/merge-data
 
 .PHONY: coverage coverage-run coverage-report
 
@@ -34,21 +36,24 @@ coverage:
 	exit $$status
 
 coverage-run:
-	rm -rf $(COVERAGE_DATA)
 	@status=0; \
-	$(MAKE) -k -f dv/dv.mk test-verilator BUILD=$(COVERAGE_BUILD) DV_EXTRA_FLAGS="$(COVERAGE_OPTIONS)" \
-	  DV_EXTRA_large="$(COVERAGE_BINDS)" DV_EXTRA_small="$(COVERAGE_BINDS)" \
-	  DV_COVERAGE=$(abspath $(COVERAGE_DATA)) \
-	  || status=1; \
-	$(MAKE) -f dv/merge/merge.mk merge-test MERGE_BUILD=$(COVERAGE_BUILD)/merge \
+	$(MAKE) -f dv/dv.mk coverage-data BUILD=$(BUILD) || status=1; \
+	rm -rf $(COVERAGE_DATA_merge); \
+	$(MAKE) -f dv/merge/merge.mk -j $$(nproc) merge-test MERGE_BUILD=$(COVERAGE_BUILD)/merge \
 	  MERGE_VERILATE="$(VERILATOR) $(COVERAGE_OPTIONS)" MERGE_EXTRA="$(COVERAGE_MERGE_BINDS)" \
-	  MERGE_COVERAGE=$(abspath $(COVERAGE_DATA))/merge \
+	  MERGE_COVERAGE=$(abspath $(COVERAGE_DATA_merge)) \
 	  || status=1; \
 	exit $$status
 
 coverage-report:
+	@mkdir -p $(COVERAGE_BUILD)
+	@for set in large small; do \
+	  [ -f $(BUILD)/dv/coverage/$$set.passed ] || { echo "error: no passing test run left coverage data for $$set" >&2; exit 1; }; \
+	done
 	@for set in $(COVERAGE_SETS); do \
-	  files=$$(ls $(COVERAGE_DATA)/$$set/*.dat 2> /dev/null); \
+	  case $$set in large) data=$(COVERAGE_DATA_large);; small) data=$(COVERAGE_DATA_small);; \
+	    *) data=$(COVERAGE_DATA_merge);; esac; \
+	  files=$$(ls $$data/*.dat 2> /dev/null); \
 	  [ -n "$$files" ] || { echo "error: no coverage data for $$set" >&2; exit 1; }; \
 	  $(VERILATOR_COVERAGE) --write $(COVERAGE_BUILD)/$$set.dat $$files || exit 1; \
 	done

@@ -9,11 +9,12 @@ MERGE_SEEDS ?= 1 2 3
 MERGE_VECTORS ?= 3000
 MERGE_COVERAGE ?=
 MERGE_EXTRA ?=
+MERGE_JOBS ?= 1
 
 MERGE_RTL := rtl/nks_pkg.sv rtl/nks_merge_bank.sv rtl/nks_merge.sv
 MERGE_TB := dv/merge/merge_harness.sv dv/merge/merge_tb.cpp
 
-MERGE_FLAGS := --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+MERGE_FLAGS = --cc --exe --build -j $(MERGE_JOBS) --assert --x-assign unique --x-initial unique \
 	-Wall -Wno-fatal --top-module merge_harness rtl/lint.vlt
 
 # name, k max, parents per vector, row, defines
