@@ -1,5 +1,7 @@
 # property proofs, their simulation run and the planted faults, from the repository root
 
+FORMAL_MAKEFILE := $(lastword $(MAKEFILE_LIST))
+
 BUILD ?= build
 SBY ?= sby
 FORMAL_PYTHON ?= python3
@@ -9,14 +11,19 @@ FORMAL_SIM_TIMEOUT ?= 600
 FORMAL_SIM_BUILDS := small large
 FORMAL_BIND := formal/nks_props_bind.sv
 
-# one job per proof, named unit-task
-FORMAL_JOBS := nks_out-order nks_out-hold nks_admit-slots nks_admit-flow nks_admit-cover nks_ctx \
-  nks_merge-order nks_merge-banks nks_merge-cover
+# one job per proof, named unit-task, the longest first
+FORMAL_JOBS := nks_merge-order nks_out-order nks_out-hold nks_admit-slots nks_admit-flow nks_admit-cover nks_ctx \
+  nks_merge-banks nks_merge-cover
 
 .PHONY: formal formal-sim formal-faults $(addprefix formal-,$(FORMAL_JOBS))
 .PHONY: $(addprefix formal-sim-,$(FORMAL_SIM_BUILDS))
 
-formal: $(addprefix formal-,$(FORMAL_JOBS))
+FORMAL_PARALLEL ?= $(shell nproc 2> /dev/null || echo 1)
+
+# the proofs run side by side, one core each
+formal:
+	$(MAKE) -f $(FORMAL_MAKEFILE) -j $(FORMAL_PARALLEL) --output-sync=target BUILD=$(BUILD) \
+	  $(addprefix formal-,$(FORMAL_JOBS))
 
 # sby exits non-zero on a failure, an error, a time-out or an undecided proof,
 # and the status file is read as well so that only PASS counts
@@ -32,16 +39,21 @@ $(addprefix formal-,$(FORMAL_JOBS)): formal-%:
 	  echo "formal $*: $$status in $$seconds s"; \
 	  [ "$$status" = PASS ]
 
-# the concurrent properties, bound into the top-level testbench
+# The concurrent properties are bound into the top-level models of dv/dv.mk,
+# which every test runs with, and these tests run on them again under both
+# simulators.
+FORMAL_SIM_DV := $(BUILD)/dv
+
 formal-sim: $(addprefix formal-sim-,$(FORMAL_SIM_BUILDS))
 
 $(addprefix formal-sim-,$(FORMAL_SIM_BUILDS)): formal-sim-%: $(FORMAL_BIND) formal/sim_tests.list
-	$(MAKE) -f dv/dv.mk dv-cases $(FORMAL_SIM_BUILD)/dv/verilator-$*/Vnks_top \
-	  $(FORMAL_SIM_BUILD)/dv/simulator-$*/Vnks_top BUILD=$(FORMAL_SIM_BUILD) DV_EXTRA_$*=$(abspath $(FORMAL_BIND))
-	dv/tests/run_tests.sh $(FORMAL_SIM_BUILD)/dv/verilator-$*/Vnks_top $* verilator formal/sim_tests.list \
-	  $(FORMAL_SIM_BUILD)/dv/cases $(FORMAL_SIM_BUILD)/logs/verilator-$* $(FORMAL_SIM_TIMEOUT)
-	dv/tests/run_tests.sh $(FORMAL_SIM_BUILD)/dv/simulator-$*/Vnks_top $* simulator formal/sim_tests.list \
-	  $(FORMAL_SIM_BUILD)/dv/cases $(FORMAL_SIM_BUILD)/logs/simulator-$* $(FORMAL_SIM_TIMEOUT)
+	@grep -q '$(FORMAL_BIND)' dv/dv.mk || { echo "error: dv/dv.mk does not bind $(FORMAL_BIND)" >&2; exit 1; }
+	$(MAKE) -f dv/dv.mk dv-cases $(FORMAL_SIM_DV)/verilator-$*/Vnks_top $(FORMAL_SIM_DV)/simulator-$*/Vnks_top \
+	  BUILD=$(BUILD)
+	dv/tests/run_tests.sh $(FORMAL_SIM_DV)/verilator-$*/Vnks_top $* verilator formal/sim_tests.list \
+	  $(FORMAL_SIM_DV)/cases $(FORMAL_SIM_BUILD)/logs/verilator-$* $(FORMAL_SIM_TIMEOUT)
+	dv/tests/run_tests.sh $(FORMAL_SIM_DV)/simulator-$*/Vnks_top $* simulator formal/sim_tests.list \
+	  $(FORMAL_SIM_DV)/cases $(FORMAL_SIM_BUILD)/logs/simulator-$* $(FORMAL_SIM_TIMEOUT)
 
 # each planted fault must end in a counterexample
 formal-faults: formal/faults.tsv formal/plant_faults.py
