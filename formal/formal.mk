@@ -20,10 +20,25 @@ FORMAL_JOBS := nks_merge-order nks_out-order nks_out-hold nks_admit-slots nks_ad
 
 FORMAL_PARALLEL ?= $(shell nproc 2> /dev/null || echo 1)
 
+# CI proves the merge order to a shorter depth than its file states, and
+# formal-full proves every job to the depth of its own file
+FORMAL_DEPTH_nks_merge-order ?= 16
+FORMAL_FILE_DEPTHS := $(foreach job,$(FORMAL_JOBS),FORMAL_DEPTH_$(job)=)
+
+formal_unit = $(word 1,$(subst -, ,$(1)))
+formal_task = $(word 2,$(subst -, ,$(1)))
+FORMAL_OUT := $(abspath $(FORMAL_BUILD))
+
+.PHONY: formal-full
+
 # the proofs run side by side, one core each
 formal:
 	$(MAKE) -f $(FORMAL_MAKEFILE) -j $(FORMAL_PARALLEL) --output-sync=target BUILD=$(BUILD) \
 	  $(addprefix formal-,$(FORMAL_JOBS))
+
+formal-full:
+	$(MAKE) -f $(FORMAL_MAKEFILE) -j $(FORMAL_PARALLEL) --output-sync=target BUILD=$(BUILD) \
+	  $(FORMAL_FILE_DEPTHS) $(addprefix formal-,$(FORMAL_JOBS))
 
 # sby exits non-zero on a failure, an error, a time-out or an undecided proof,
 # and the status file is read as well so that only PASS counts
@@ -31,12 +46,18 @@ $(addprefix formal-,$(FORMAL_JOBS)): formal-%:
 	@command -v $(SBY) > /dev/null || { echo "error: $(SBY) is not on PATH" >&2; exit 1; }
 	@mkdir -p $(FORMAL_BUILD)
 	@rm -rf $(FORMAL_BUILD)/$*
-	cd formal && $(SBY) -f -d $(abspath $(FORMAL_BUILD))/$* \
-	  $(word 1,$(subst -, ,$*)).sby $(word 2,$(subst -, ,$*)) > $(abspath $(FORMAL_BUILD))/$*.log 2>&1 \
-	  || { tail -n 20 $(FORMAL_BUILD)/$*.log; exit 1; }
+	cd formal && if [ -n "$(FORMAL_DEPTH_$*)" ]; then \
+	    sed -E 's/^($(call formal_task,$*): depth) [0-9]+$$/\1 $(FORMAL_DEPTH_$*)/' $(call formal_unit,$*).sby \
+	      > $(FORMAL_OUT)/$*.sby; \
+	    grep -qx '$(call formal_task,$*): depth $(FORMAL_DEPTH_$*)' $(FORMAL_OUT)/$*.sby \
+	      || { echo "error: $(call formal_unit,$*).sby states no depth for $(call formal_task,$*)" >&2; exit 1; }; \
+	    $(SBY) -f -d $(FORMAL_OUT)/$* -T $(call formal_task,$*) < $(FORMAL_OUT)/$*.sby > $(FORMAL_OUT)/$*.log 2>&1; \
+	  else \
+	    $(SBY) -f -d $(FORMAL_OUT)/$* $(call formal_unit,$*).sby $(call formal_task,$*) > $(FORMAL_OUT)/$*.log 2>&1; \
+	  fi || { tail -n 20 $(FORMAL_OUT)/$*.log; exit 1; }
 	@status=$$(cut -d ' ' -f 1 $(FORMAL_BUILD)/$*/status); \
 	  seconds=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $(FORMAL_BUILD)/$*.log | tail -n 1); \
-	  echo "formal $*: $$status in $$seconds s"; \
+	  echo "formal $*: $$status in $$seconds s$(if $(FORMAL_DEPTH_$*), at depth $(FORMAL_DEPTH_$*))"; \
 	  [ "$$status" = PASS ]
 
 # The concurrent properties are bound into the top-level models of dv/dv.mk,
