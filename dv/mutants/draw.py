@@ -542,6 +542,7 @@ def draw(args):
         print('%s %-7s %-7s %s:%d %s' % (identifier, unit, kind, relative, line_number, operator))
     write_table(table, rows, COLUMNS, HEADER)
     print('%s: %d rows added, %d in all' % (args.table, len(chosen), len(rows)))
+    update_ci_rows(table, rows)
     return 0
 
 
@@ -549,15 +550,45 @@ def remove(args):
     table = os.path.abspath(args.table)
     removed_path = os.path.join(os.path.dirname(table), 'removed.tsv')
     rows = read_table(table)
-    keep = [row for row in rows if row['id'] != args.remove]
-    if len(keep) == len(rows):
-        sys.exit('error: %s has no row %s' % (args.table, args.remove))
-    gone = [dict(row, reason=args.reason) for row in rows if row['id'] == args.remove]
+    for identifier in args.remove:
+        if not any(row['id'] == identifier for row in rows):
+            sys.exit('error: %s has no row %s' % (args.table, identifier))
+    keep = [row for row in rows if row['id'] not in args.remove]
+    gone = [dict(row, reason=args.reason) for row in rows if row['id'] in args.remove]
     write_table(table, keep, COLUMNS, HEADER)
     write_table(removed_path, read_table(removed_path) + gone, COLUMNS + ['reason'],
                 ['# Rows retired from mutants.tsv, with the reason.'])
-    print('%s retired (%s)' % (args.remove, args.reason))
+    for row in gone:
+        print('%s retired (%s)' % (row['id'], args.reason))
+    update_ci_rows(table, keep)
     return 0
+
+
+def update_ci_rows(table, rows):
+    """Keep the CI rows in the table, and give every unit a control and a data row where it has one."""
+    path = os.path.join(os.path.dirname(table), 'ci_rows.txt')
+    if not os.path.exists(path):
+        return
+    with open(path) as text:
+        lines = text.read().splitlines()
+    present = {row['id'] for row in rows}
+    waivers = {row['id'] for row in read_table(os.path.join(os.path.dirname(table), 'waivers.tsv'))}
+    kept = [line for line in lines if line.split('#')[0].strip() in present
+            or not line.split('#')[0].strip()]
+    listed = {line.split('#')[0].strip() for line in kept}
+    by_id = {row['id']: row for row in rows}
+    covered = {(by_id[i]['unit'], by_id[i]['kind']) for i in listed if i in by_id}
+    added = []
+    for row in sorted(rows, key=lambda row: row_number(row['id'])):
+        if (row['unit'], row['kind']) not in covered and row['id'] not in waivers:
+            covered.add((row['unit'], row['kind']))
+            added.append(row['id'])
+    dropped = [line.strip() for line in lines if line not in kept]
+    if dropped or added:
+        with open(path, 'w') as text:
+            text.write('\n'.join(kept + added) + '\n')
+        print('%s: %s dropped, %s added' % (os.path.relpath(path, ROOT),
+                                            ' '.join(dropped) or 'none', ' '.join(added) or 'none'))
 
 
 def main():
@@ -566,7 +597,8 @@ def main():
     parser.add_argument('--rtl', default='rtl', help='source folder, relative to the repository')
     parser.add_argument('--count', type=int, default=30, help='rows the table should hold')
     parser.add_argument('--seed', default='1')
-    parser.add_argument('--remove', metavar='ID', help='retire this row instead of drawing')
+    parser.add_argument('--remove', metavar='ID', action='append',
+                        help='retire this row instead of drawing (repeatable)')
     parser.add_argument('--reason', choices=REASONS)
     args = parser.parse_args()
     if args.remove:

@@ -3,14 +3,20 @@
 BUILD ?= build
 MUTANTS_PYTHON ?= python3
 MUTANTS_TIMEOUT ?= 1800
-MUTANTS_JOBS ?= 1
+MUTANTS_JOBS ?= 0
 MUTANTS_SEED ?= 1
+MUTANTS_RUN = $(MUTANTS_PYTHON) dv/mutants/run.py --work $(BUILD)/mutants --timeout $(MUTANTS_TIMEOUT) \
+  --jobs $(MUTANTS_JOBS) --cache $(BUILD)/ccache --cases $(BUILD)/dv/cases
 
-.PHONY: mutants mutants-draw
+.PHONY: mutants mutants-full mutants-draw
 
+# the fixed CI rows, which cover every unit
 mutants:
-	$(MUTANTS_PYTHON) dv/mutants/run.py --units-file dv/mutants/ci_units.txt \
-	  --work $(BUILD)/mutants --timeout $(MUTANTS_TIMEOUT) --jobs $(MUTANTS_JOBS)
+	$(MUTANTS_RUN) --ids-file dv/mutants/ci_rows.txt
+
+# every row of the units that have joined
+mutants-full:
+	$(MUTANTS_RUN) --units-file dv/mutants/ci_units.txt
 
 # by hand only, and the table is committed before any run
 mutants-draw:

@@ -17,7 +17,7 @@ sys.dont_write_bytecode = True
 sys.path.insert(0, HERE)
 from draw import read_table  # noqa: E402
 
-COPIED = ['Makefile', 'rtl', 'dv', 'tools', 'include', 'syn']
+COPIED = ['Makefile', 'rtl', 'dv', 'formal', 'tools', 'include', 'syn']
 FILE_LISTS = ['rtl/nks_large.f', 'rtl/nks_small.f']
 CLOSING = re.compile(r'(\d+) passed, (\d+) failed\b')
 MAKE_VARIABLES = ('MAKEFLAGS', 'MFLAGS', 'MAKELEVEL', 'MAKEOVERRIDES')
@@ -72,7 +72,7 @@ def test_command(row, template):
     return ['make', '-f', makefile] + target.split() + ['BUILD=build'], False
 
 
-def make_copy(folder):
+def make_copy(folder, cases=None):
     if os.path.exists(folder):
         shutil.rmtree(folder)
     os.makedirs(folder)
@@ -83,6 +83,21 @@ def make_copy(folder):
                             ignore=shutil.ignore_patterns('__pycache__'))
         elif os.path.exists(source):
             shutil.copy2(source, folder)
+
+    # the generated test cases depend on no RTL, so the copy takes them with their stamp
+    if cases and os.path.exists(os.path.join(cases, 'stamp')):
+        shutil.copytree(cases, os.path.join(folder, 'build', 'dv', 'cases'))
+
+
+def find_line(lines, row):
+    """Line number of the old text: its own line, else the nearest line that holds it."""
+    number = int(row['line'])
+    if number <= len(lines) and lines[number - 1].strip() == row['old']:
+        return number
+    found = [index + 1 for index, text in enumerate(lines) if text.strip() == row['old']]
+    if not found:
+        return None
+    return min(found, key=lambda candidate: abs(candidate - number))
 
 
 def run_test(folder, row, args):
@@ -104,7 +119,7 @@ def run_test(folder, row, args):
 def baseline(test, index, args):
     """The row's test on an unchanged copy, which must pass."""
     folder = os.path.join(args.work, 'baseline-%d' % index)
-    make_copy(folder)
+    make_copy(folder, args.cases)
     outcome, note = run_test(folder, {'test': test}, args)
     return outcome == 'survived', note
 
@@ -113,15 +128,19 @@ def mutant(row, args):
     started = time.time()
     folder = os.path.join(args.work, row['id'])
     result = {'row': row, 'note': ''}
-    make_copy(folder)
+    make_copy(folder, args.cases)
 
     # one-line change, only where the old text still stands
     path = os.path.join(folder, row['file'])
-    number = int(row['line'])
     lines = open(path).read().split('\n') if os.path.exists(path) else []
-    if number > len(lines) or lines[number - 1].strip() != row['old']:
-        result.update(result='line gone', seconds=time.time() - started)
+    number = find_line(lines, row)
+    if number is None:
+        result.update(result='line gone', seconds=time.time() - started,
+                      note='old text not found in %s' % row['file'])
+        shutil.rmtree(folder, ignore_errors=True)
         return result
+    if number != int(row['line']):
+        result['note'] = 'line moved to %d; ' % number
     indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row['new']
     with open(path, 'w') as changed:
@@ -129,11 +148,12 @@ def mutant(row, args):
 
     if not build_check(folder, path, os.path.join(folder, 'build-check.log')):
         result.update(result='build error', seconds=time.time() - started,
-                      note=last_line(os.path.join(folder, 'build-check.log'), '%Error'))
+                      note=result['note'] + last_line(os.path.join(folder, 'build-check.log'),
+                                                      '%Error'))
         return result
 
     outcome, note = run_test(folder, row, args)
-    result.update(result=outcome, seconds=time.time() - started, note=note)
+    result.update(result=outcome, seconds=time.time() - started, note=result['note'] + note)
     if outcome == 'killed' and not args.keep:
         shutil.rmtree(os.path.join(folder, 'build'), ignore_errors=True)
     return result
@@ -141,7 +161,7 @@ def mutant(row, args):
 
 def read_list(path):
     if not os.path.exists(path):
-        sys.exit('error: %s is missing, so no unit is selected' % path)
+        sys.exit('error: %s is missing, so nothing is selected' % path)
     with open(path) as text:
         return [line.split('#')[0].strip() for line in text
                 if line.split('#')[0].strip()]
@@ -165,9 +185,14 @@ def main():
     parser.add_argument('--unit', action='append', default=[], help='run the rows of this unit')
     parser.add_argument('--units-file', help='run the rows of the units listed in this file')
     parser.add_argument('--id', action='append', default=[], help='run this row')
+    parser.add_argument('--ids-file', help='run the rows listed in this file, which must cover '
+                        'every unit of the table')
     parser.add_argument('--work', default=os.path.join(ROOT, 'build', 'mutants'))
     parser.add_argument('--timeout', type=int, default=1800, help='wall clock limit a mutant, s')
-    parser.add_argument('--jobs', type=int, default=1)
+    parser.add_argument('--jobs', type=int, default=0,
+                        help='mutants run at once, by default one per core')
+    parser.add_argument('--cache', help='compiler cache folder shared by the copies')
+    parser.add_argument('--cases', help='generated test cases, with their stamp, to seed each copy')
     parser.add_argument('--command', help='shell command run in the copy instead of the row test; '
                         '{test} stands for the test column')
     parser.add_argument('--keep', action='store_true', help='keep the build of killed mutants')
@@ -186,11 +211,18 @@ def main():
     for unit in units:
         if not any(row['unit'] == unit for row in rows):
             sys.exit('error: %s has no rows for unit %s' % (args.table, unit))
+    if args.ids_file:
+        listed = read_list(args.ids_file)
+        missing = sorted({row['unit'] for row in rows} - {row['unit'] for row in rows
+                                                          if row['id'] in listed})
+        if missing:
+            sys.exit('error: %s has no row of unit %s' % (args.ids_file, ', '.join(missing)))
+        args.id += listed
     for identifier in args.id:
         if not any(row['id'] == identifier for row in rows):
             sys.exit('error: %s has no row %s' % (args.table, identifier))
     selected = [row for row in rows if row['unit'] in units or row['id'] in args.id]
-    if not units and not args.id and not args.units_file:
+    if not units and not args.id and not args.units_file and not args.ids_file:
         selected = rows
     if not selected:
         print('no units selected')
@@ -198,6 +230,19 @@ def main():
         return 0
 
     os.makedirs(args.work, exist_ok=True)
+    cores = len(os.sched_getaffinity(0))
+    if args.jobs < 0:
+        parser.error('--jobs must not be negative')
+    if args.jobs == 0:
+        args.jobs = cores
+    if args.cases:
+        args.cases = os.path.abspath(args.cases)
+
+    # compile and test jobs of each mutant share the cores, and the copies share one cache
+    os.environ.setdefault('DV_JOBS', str(max(1, cores // args.jobs)))
+    os.environ.setdefault('DV_TEST_JOBS', str(max(1, cores // args.jobs)))
+    if args.cache:
+        os.environ['CCACHE_DIR'] = os.path.abspath(args.cache)
     broken = {}
     if not args.no_baseline:
         for index, test in enumerate(sorted({row['test'] for row in selected})):
@@ -208,8 +253,6 @@ def main():
     results = [{'row': row, 'result': 'baseline failed', 'seconds': 0, 'note': broken[row['test']]}
                for row in selected if row['test'] in broken]
     runnable = [row for row in selected if row['test'] not in broken]
-    if args.jobs < 1:
-        parser.error('--jobs must be at least 1')
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results += list(pool.map(lambda row: mutant(row, args), runnable))
     results.sort(key=lambda result: selected.index(result['row']))
@@ -232,6 +275,10 @@ def main():
     for identifier, reason in sorted(waivers.items()):
         if any(result['row']['id'] == identifier for result in results):
             print('waived %s: %s' % (identifier, reason))
+    gone = [result['row']['id'] for result in results if result['result'] == 'line gone']
+    if gone:
+        print('line gone: %s (retire each with draw.py --remove ID --reason \'line gone\', '
+              'then draw the replacements)' % ' '.join(gone))
     print('%d passed, %d failed' % (passed, failed))
     return 1 if failed else 0
 
