@@ -4,6 +4,7 @@ SHELL := /bin/bash
 
 BUILD ?= build
 BUILDS := large small
+CORES := $(shell nproc 2> /dev/null || echo 1)
 TOP := nks_top
 
 include tools/tools.mk
@@ -34,13 +35,16 @@ need = for program in $(1); do \
 	  command -v $$program > /dev/null || { echo "error: $$program is not on PATH" >&2; exit 1; }; \
 	done
 
-.PHONY: ci ci-files lint elab test test-files synth clean $(LINT_TARGETS) $(ELAB_TARGETS)
+.PHONY: ci full ci-files lint elab test test-files synth clean $(LINT_TARGETS) $(ELAB_TARGETS)
 
+# CI runs a fixed part of the mutant table and the merge order proof to a
+# shorter depth, and full runs every row and every proof to its own depth
 ci: lint elab test coverage formal formal-sim mutants
+full: lint elab test coverage formal-full formal-sim mutants-full
 
 # every fragment must be present, or the targets it adds cannot run
 CI_FRAGMENTS := dv/coverage/coverage.mk formal/formal.mk dv/mutants/mutants.mk dv/perf/perf.mk
-ci: ci-files
+ci full: ci-files
 ci-files:
 	@for file in $(CI_FRAGMENTS); do \
 	  [ -f $$file ] || { echo "error: $$file is missing, so its checks cannot run" >&2; exit 1; }; \
@@ -70,7 +74,7 @@ $(ELAB_TARGETS): elab-%: rtl/nks_%.f
 # tests
 test: test-files
 	$(MAKE) -f $(DV_MAKEFILE) test BUILD=$(BUILD)
-	$(MAKE) merge-test BUILD=$(BUILD)
+	$(MAKE) -j $(CORES) merge-test BUILD=$(BUILD)
 
 test-files:
 	@for file in $(DV_MAKEFILE) $(MERGE_MAKEFILE); do \

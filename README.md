@@ -44,29 +44,38 @@ is in [include/nks_regs.h](include/nks_regs.h).
 
 ## Running
 
-The test command, also run by CI, is:
+`.ci/run` installs the packages that the checks use and then runs `make ci`.
+Every step takes its parallel jobs from `nproc`, and each fails when it cannot
+run. `make full` runs the same targets with the whole mutant table and every
+proof to the depth of its own file. The tools
+behind each step, and their versions, are listed in
+[tools/README.rst](tools/README.rst).
 
-```
-make ci
-```
+| Target | What it does | `make ci` | `make full` |
+|---|---|---|---|
+| `lint` | Verilator `-Wall` and slang on both builds | all | all |
+| `elab` | the synthesis tool's lint with latch, loop and driver checks, both builds | all | all |
+| `test` | model self-test, merge unit testbench, top-level tests of both builds under Verilator and the simulator of record, short performance runs | all | all |
+| `coverage` | line and branch coverage of the RTL (at least 90 %) and every cover point of the test plan | all | all |
+| `formal` | SymbiYosys proofs of ordering, ownership, credits and progress | all, the merge order to depth 16 | all, the merge order to depth 20 (`formal-full`) |
+| `formal-sim` | the same properties as concurrent assertions, in the tests of `formal/sim_tests.list` under both simulators | all | all |
+| `mutants` | drawn one-line RTL faults of `dv/mutants/mutants.tsv`, each applied to a copy | the rows of `dv/mutants/ci_rows.txt`, a control and a data row of each unit | every row (`mutants-full`) |
 
-It runs these targets, and each fails when a step cannot run:
+The Verilator model of each build carries the coverage counters, the cover
+points and the bound properties, so one model serves `test`, `coverage` and
+`formal-sim`. The simulator's model carries the bound properties. Generated
+C++ is compiled through ccache when it is installed, so each mutant
+recompiles only the files that its change touches.
 
-| Target | What it does |
-|---|---|
-| `lint` | Verilator `-Wall` and slang on both builds |
-| `elab` | the synthesis tool's lint with latch, loop and driver checks, both builds |
-| `test` | model self-test, merge unit testbench, top-level tests of both builds under Verilator and the simulator of record, short performance runs |
-| `coverage` | line and branch coverage of the RTL and the test plan's cover points |
-| `formal` | SymbiYosys proofs of ordering, ownership, credits and progress |
-| `formal-sim` | the same properties as concurrent assertions in simulation |
-| `mutants` | the drawn one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy |
+| Run | Result | Date |
+|---|---|---|
+| last `make full` | not yet recorded | |
+| `.ci/run` on 2 cores | not yet recorded | |
+| `.ci/run` on 8 cores | not yet recorded | |
 
-`.ci/run` installs what the tests need and then calls `make ci`. `make synth`
-synthesizes the large build at the slow corner, and `make perf-ber`,
-`make perf-nmse` and `make perf-prune` measure detection quality. They run
-outside CI. The tools behind each step, and their versions, are listed in
-[tools/README.rst](tools/README.rst). The tests are described in
+`make synth` synthesizes the large build at the slow corner, and
+`make perf-ber`, `make perf-nmse` and `make perf-prune` measure detection
+quality. They run outside CI. The tests are described in
 [dv/tests/README.rst](dv/tests/README.rst) and the test plan in
 [doc/test_plan.rst](doc/test_plan.rst).
 
