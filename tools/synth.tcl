@@ -39,8 +39,12 @@ read_sdc $sdc_file
 # period to close the gap.
 set_layout_estimate -figures {aim 0.9}
 set_thread_count 2
-synthesize
+synthesize -stages $out_dir/stages
 write_verilog $out_dir/$top.v
+write_register_record $out_dir/registers.tsv
+
+# equivalence reference, with the macro as a box of its own pins
+write_reference -findings $out_dir/reference.findings $out_dir/reference.v
 
 # reports
 report_results > $out_dir/results.rpt
@@ -48,7 +52,6 @@ report_design_area > $out_dir/area.rpt
 report_cell_usage > $out_dir/cells.rpt
 report_memories > $out_dir/memories.rpt
 report_checks -path_delay max -group_path_count 10 > $out_dir/setup.rpt
-report_checks -path_delay min -group_path_count 10 > $out_dir/hold.rpt
 report_worst_slack -max > $out_dir/wns.rpt
 report_tns -max > $out_dir/tns.rpt
 report_checks -path_delay max -group_path_count 100000 -slack_max 0 -format end \

@@ -1,4 +1,4 @@
-# tool commands, included by the Makefile and dv/dv.mk
+# tool commands, included by the Makefile and the testbench makefiles
 
 # simulator
 SIM_VERILATE ?= poppy verilate
@@ -17,10 +17,31 @@ elab_check = $(ELAB_LINT) --top $(1) -f $(2)
 SYNTH ?= gatesyn
 SYNTH_SCRIPT ?= tools/synth.tcl
 synth_run = $(SYNTH) $(SYNTH_SCRIPT) $(1) $(2) $(3) $(4)
+synth_report = python3 tools/synth_report.py $(1) $(2)
 
-# layout and equivalence
+# hold before layout with ideal clocks, at the corner of the libraries given
 PNR ?= laypnr
+HOLD_SCRIPT ?= tools/hold.tcl
+hold_run = NKS_NETLIST=$(1) NKS_SDC=$(2) NKS_LIBS="$(3)" NKS_REPORTS=$(4) $(PNR) -exit -no_init $(HOLD_SCRIPT)
+
+# layout under the stock flow, from the synthesized netlist
+FLOW_JOBS ?= $(shell jobs=$$(nproc); echo $$(( jobs < 4 ? jobs : 4 )))
+PNR_EXE ?= $(shell command -v $(PNR))
+PNR_TIME_LIMIT ?= 5400
+pnr_run = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL timeout $(PNR_TIME_LIMIT) make -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(1)) NKS_BUILD=$(2) \
+  SYNTH_NETLIST_FILES=$(abspath $(3)) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(FLOW_JOBS) finish
+pnr_report = python3 tools/pnr_report.py $(1) $(2)
+
+# equivalence of a synthesized netlist with its RTL
 EQUIV ?= eqcheck
+EQUIV_TIME_LIMIT ?= 3600
+equiv_run = tools/equiv.sh $(1) $(2) $(EQUIV_TIME_LIMIT) $(FLOW_JOBS) $(3)
+
+# gate-level simulation from unknown values, with the kit's cell models and no timing
+GLS_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+gls_run = $(SIM_RUN) --timescale 1ns/1ps -nospecify --top $(1) --cache $(2)/cache $(3) \
+  $(filter-out %/dff.v,$(wildcard $(GLS_CELLS)/*RVT*.v)) $(GLS_CELLS)/empty.v $(4)
 
 # programs that every CI run needs on PATH
 CI_PROGRAMS ?= gatesyn poppy
