@@ -26,6 +26,7 @@ MERGE_MAKEFILE := dv/merge/merge.mk
 -include dv/perf/perf.mk
 -include formal/formal.mk
 -include dv/mutants/mutants.mk
+-include syn/flow.mk
 
 LINT_TARGETS := $(addprefix lint-,$(BUILDS))
 ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
@@ -34,7 +35,7 @@ need = for program in $(1); do \
 	  command -v $$program > /dev/null || { echo "error: $$program is not on PATH" >&2; exit 1; }; \
 	done
 
-.PHONY: ci ci-files lint elab test test-files synth clean $(LINT_TARGETS) $(ELAB_TARGETS)
+.PHONY: ci ci-files lint elab test test-files clean $(LINT_TARGETS) $(ELAB_TARGETS)
 
 ci: lint elab test coverage formal formal-sim mutants
 
@@ -76,14 +77,6 @@ test-files:
 	@for file in $(DV_MAKEFILE) $(MERGE_MAKEFILE); do \
 	  [ -f $$file ] || { echo "error: $$file is missing, so the tests cannot run" >&2; exit 1; }; \
 	done
-
-# large build at the slow corner
-synth: rtl/nks_large.f syn/constraints.sdc
-	@$(call need,$(SYNTH))
-	@[ -n "$(SLOW_LIBS)" ] || { echo "error: no slow corner libraries in $(ASAP7_LIB_DIR)" >&2; exit 1; }
-	@mkdir -p $(BUILD)/synth
-	$(call synth_run,$(BUILD)/synth,rtl/nks_large.f,syn/constraints.sdc,$(SLOW_LIBS) $(MACRO_LIBS)) 2>&1 \
-	  | tee $(BUILD)/synth/synth.log
 
 clean:
 	$(if $(filter-out / .,$(BUILD)),rm -rf -- $(BUILD))
