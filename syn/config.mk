@@ -33,3 +33,7 @@ export PLACE_DENSITY = 0.6
 
 # the reset is timed once placement has buffered it
 export PRE_CTS_TCL = $(PROJECT_DIR)/syn/reset_timing.tcl
+
+# timing per corner after the clock tree and after routing
+export POST_CTS_TCL = $(PROJECT_DIR)/syn/timing_cts.tcl
+export POST_FINAL_REPORT_TCL = $(PROJECT_DIR)/syn/timing_final.tcl
