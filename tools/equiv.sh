@@ -1,12 +1,13 @@
 #!/usr/bin/env bash
-# usage: equiv.sh WORK_DIR SYNTH_DIR TIME_LIMIT THREADS LIBERTY...
+# usage: equiv.sh WORK_DIR SYNTH_DIR TIME_LIMIT MEMORY_GB THREADS LIBERTY...
 set -euo pipefail
 
 work=$1
 synth=$2
 limit=$3
-threads=$4
-shift 4
+memory=$4
+threads=$5
+shift 5
 [ $# -gt 0 ] || { echo "error: no Liberty files given" >&2; exit 1; }
 
 for file in nks_top.v reference.v reference.v.boxes reference.findings stages/hints.lec; do
@@ -41,6 +42,7 @@ coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
 budget_wall_s: $limit
+budget_rss_gb: $memory
 threads: $threads
 report_json: report.json
 log_file: eqcheck.log

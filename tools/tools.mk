@@ -36,7 +36,8 @@ pnr_report = python3 tools/pnr_report.py $(1) $(2)
 # equivalence of a synthesized netlist with its RTL
 EQUIV ?= eqcheck
 EQUIV_TIME_LIMIT ?= 3600
-equiv_run = tools/equiv.sh $(1) $(2) $(EQUIV_TIME_LIMIT) $(FLOW_JOBS) $(3)
+EQUIV_MEMORY_GB ?= 8
+equiv_run = tools/equiv.sh $(1) $(2) $(EQUIV_TIME_LIMIT) $(EQUIV_MEMORY_GB) $(FLOW_JOBS) $(3)
 
 # gate-level simulation from unknown values, with the kit's cell models and no timing
 GLS_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
