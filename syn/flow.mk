@@ -1,7 +1,9 @@
 # synthesis, layout, equivalence and the gate-level test, run outside CI
 
 FLOW_BUILDS := large small
-FAST_LIBS = $(foreach group,AO INVBUF OA SEQ SIMPLE,$(wildcard $(ASAP7_LIB_DIR)/asap7sc7p5t_$(group)_RVT_FF_nldm_*.lib*))
+# the oldest release of each group, as the platform times the fast corner
+FAST_LIBS = $(foreach group,AO INVBUF OA SEQ SIMPLE,\
+  $(firstword $(sort $(wildcard $(ASAP7_LIB_DIR)/asap7sc7p5t_$(group)_RVT_FF_nldm_*.lib*))))
 FLOW_SDC := syn/constraints.sdc
 flow_rtl = $(filter-out +% -%,$(shell cat rtl/nks_$(1).f 2> /dev/null))
 flow_netlist = $(BUILD)/synth-$(1)/nks_top.v
