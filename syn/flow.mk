@@ -23,7 +23,7 @@ $(call flow_netlist,$(1)): rtl/nks_$(1).f $(call flow_rtl,$(1)) $(FLOW_SDC) $(SY
 	@rm -rf $(BUILD)/synth-$(1)
 	@mkdir -p $(BUILD)/synth-$(1)
 	$$(call synth_run,$(BUILD)/synth-$(1),rtl/nks_$(1).f,$(FLOW_SDC),$$(SLOW_LIBS) $$(MACRO_LIBS)) \
-	  > $(BUILD)/synth-$(1)/synth.log 2>&1 || { tail -n 20 $(BUILD)/synth-$(1)/synth.log; exit 1; }
+	  > $(BUILD)/synth-$(1)/synth.log 2>&1 || { tail -n 20 $(BUILD)/synth-$(1)/synth.log; rm -f $$@; exit 1; }
 	$$(call hold_run,$$@,$(FLOW_SDC),$$(FAST_LIBS) $$(MACRO_LIBS),$(BUILD)/synth-$(1)) \
 	  > $(BUILD)/synth-$(1)/hold.log 2>&1 || { tail -n 20 $(BUILD)/synth-$(1)/hold.log; rm -f $$@; exit 1; }
 
