@@ -99,15 +99,18 @@ cycle in which it holds.
      - nks_ctx_load
      - a first header beat waits because the next slot in ring order is not
        FREE
+   * - raised_diagonal
+     - nks_ctx_load
+     - an active diagonal from 0 to 15 is loaded and raised to 16
    * - credits_exhausted
      - nks_admit
      - a vector waits at the head of the input buffer with no credit left
    * - stale_closed
      - nks_admit
-     - binding rule 4 closes older slots as stale
+     - binding rule 3 closes older slots as stale
    * - unmatched_vector
      - nks_admit
-     - a vector is admitted by binding rule 5
+     - a vector is admitted by binding rule 4
    * - k_one, k_two
      - nks_admit
      - a vector binds to a sound context with K = 1 or K = 2
@@ -132,6 +135,13 @@ cycle in which it holds.
    * - saturated_survivor
      - nks_merge_bank
      - a survivor with a saturated metric leaves
+   * - crosses_saturation
+     - nks_merge_bank
+     - a parent's retiring child is unsaturated and its next child on the
+       frontier is saturated
+   * - saturated_order
+     - nks_merge_bank
+     - a parent emits a child in saturated order, from its symbol counter
    * - threshold_cut
      - nks_merge_bank
      - a list position within K is left empty because the head metric
