@@ -93,8 +93,8 @@ module nks_merge_bank #(
       ahead.sym = ahead.sym + stride;
     end
     if (hops >= 2) begin
-      w = w + SUM_W'(side.diff) + SUM_W'(step);
-      diff = diff + SUM_W'(step);
+      w = SUM_W'(side.w) + (SUM_W'(side.diff) << 1) + SUM_W'(step);
+      diff = SUM_W'(side.diff) + (SUM_W'(step) << 1);
       ahead.live = ahead.live && (ahead.sym != limit);
       ahead.sym = ahead.sym + stride;
     end
