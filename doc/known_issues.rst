@@ -16,44 +16,28 @@ Missed targets
      - Requirement
      - Best figure
      - Reason and attempts
-   * - LLR NMSE, small build, 2x2 256-QAM, K = 8, 30 dB (``make perf-nmse``)
-     - at most -30 dB
-     - -26.3 dB
-     - The grid truncates R_kk and b by three bits. At 256-QAM a diagonal
-       under about 200 gives a grid diagonal of 25 or less, and its rounding
-       error is multiplied by symbols up to 15. Rounding the grid diagonal
-       instead of truncating it was the first attempt. A two-bit grid was
-       the second and did not run bit-exact against the model in the time
-       available, so it was not kept.
-   * - LLR NMSE, large build, 4x4 64-QAM, K = 16, 24 dB (``make perf-nmse``)
-     - at most -30 dB
-     - -28.9 dB
-     - Most of the error comes from few vectors whose last list entries
-       differ from the double-precision list, which moves an LLR by tens of
-       units. Same attempts as above.
-   * - BER loss of the first alpha set against pruning off at 1e-3
-       (``make perf-prune``)
-     - at most 0.1 dB
-     - 0.39 dB
-     - With C taken from the Babai path, the first alpha set gives a
-       depth-1 threshold of 0.2 C. The floor keeps the Babai prefix, but the
-       ML path is dropped in about 34 of 20,000 vectors at 17 dB, mostly at
-       depth 1. Meeting the target needs a different alpha set or threshold
-       rule, which the requirement fixes.
    * - Setup timing at 480 MHz, large build, slow corner (``make synth``)
      - no negative slack
-     - -39.9 ps, 99 failing endpoints
-     - Two attempts were made in the RTL. The first pipelined and
-       precomputed paths in expand, Babai and merge (from -327 ps). The
-       second split the merge bank's retire and fill comparators (from
-       -53.6 ps). Of the remaining endpoints, 65 are in the merge bank's
-       fill path, at most 16.2 ps short. A further merge change closed the
-       merge bank entirely, but synthesis then sized other units worse
-       (-267.9 ps on the Babai root token into the first expand stage), so
-       it was not kept. That path needs the slot of each burst announced a
-       cycle ahead, so that expand and cancel latch their table slice before
-       slot 0. The figure is ``report_checks`` with ideal clocks before
-       layout.
+     - @LARGE_WNS@
+     - Two attempts were made in the RTL before the metrics changed to exact
+       residuals. The first pipelined and precomputed paths in expand, Babai
+       and merge (from -327 ps). The second split the merge bank's retire and
+       fill comparators (from -53.6 ps), which gave -39.9 ps. The exact
+       residuals widen the side sums that the merge bank forms in its fill
+       cycle (31 bits) and the expand slicer (24 bits), and the worst paths
+       are now the bank's fill path from the expand output into the walk
+       state and head register, and the table read on the token's slot into
+       the first expand stage. Both need the slot announced a cycle ahead
+       and a fill path that is split or precomputed, which are not built. The
+       figure is ``report_checks`` with ideal clocks before layout.
+   * - Setup timing at 480 MHz, small build, slow corner (``make synth``)
+     - no negative slack
+     - -2.0 ps, 1 failing endpoint
+     - The one endpoint is the level-1 merge output token into the level-1
+       cancel register. The small build meets setup and hold after layout
+       (``make pnr``), where the netlist is sized again. Before layout, hold
+       at the fast corner misses by 1.5 ps on 283 write data pins of the
+       output buffer macro, which layout repairs.
 
 Not yet built or not yet run
 ----------------------------
@@ -64,20 +48,32 @@ Not yet built or not yet run
 
    * - Item
      - State
-   * - Layout and equivalence
-     - ``make pnr``, the netlist equivalence check and the gate-level reset
-       check have not been run.
-   * - Top-level mutants
-     - They run against a reduced small-build test list
-       (``dv/mutants/top_tests.list``) to keep their run time within CI, so
-       a fault that only the large build or another test shows is not
-       caught there. Of the 30 rows, 28 are killed and two are waived
-       (``dv/mutants/waivers.tsv``) because their lines cannot reach a port.
-       No equivalence proof has been run for them.
-   * - CI run time
-     - ``make ci`` (through ``.ci/run``) took about 38 minutes on 8 cores, most of it in coverage,
-       the bound properties in simulation and the mutants, which rebuild the
-       small build once each. A 2-core machine takes several times as long.
+   * - Slot announcement and merge payload
+     - Table slices are still read through a bypass on slot 0's path, and
+       every merge bank stores the whole parent payload. Neither change has
+       been made yet.
+   * - Layout of the large build
+     - ``make pnr`` lays out the small build only. The large build is far past
+       40,000 cells, and ``make pnr-large`` has not been run. Its synthesis
+       alone used about 8 GB, and the layout did not fit beside the other runs
+       on the machine used.
+   * - Equivalence
+     - ``make eqcheck-small`` gave no answer within one hour and 8 GB on the
+       small build, and no point was reported unproven before it was stopped.
+       The large build has not been checked. The job treats X constants of
+       the RTL as don't-care, which weakens a pass.
+   * - Mutants
+     - CI runs the 14 rows of ``dv/mutants/ci_rows.txt``, one control and one
+       data row of each unit where the unit has both, and ``make full`` runs
+       all 30. Top-level rows run against a reduced small-build test list
+       (``dv/mutants/top_tests.list``), so a fault that only the large build
+       or another test shows is not caught there. Two rows are waived
+       (``dv/mutants/waivers.tsv``) because their lines cannot reach a port,
+       and no equivalence proof has been run for them.
+   * - Merge order proof depth
+     - CI proves the merge order to depth 16 and ``make full`` to depth 20.
+       The depth-20 run took about 300 s of its 600 s limit on a loaded
+       machine.
    * - DR2 at the top level
      - The order of a top-level parent's own saturated children cannot be
        seen at the ports, because the first parent's children fill the next
@@ -93,29 +89,42 @@ Weaknesses
 
    * - Item
      - Reason
+   * - Pruning loss margin
+     - The first alpha set loses 0.07 dB against the 0.1 dB limit, measured
+       on 20,000 vectors a point. The margin is of the order of the
+       measurement's own spread (0.03 dB on a second case set). The
+       aggressive set loses 0.13 dB with the same floor, for which the
+       requirement sets no limit.
    * - Merge storage
      - Every merge bank stores the whole parent payload, about 400 bits per
        entry and about 360 kbit over the large build, against about 250 kbit
        in the plan. Rows above the level's own row are not needed downstream.
-   * - Babai schedule
+   * - Babai schedule and timing
      - The 12-cycle Babai budget closes with no spare cycle in the large
-       build.
-   * - Extra squarer in expand
-     - The table's ``8 rg^2`` is held at the metric maximum plus one, so
-       expand forms ``rg^2`` again with a small squarer per engine to keep the
-       first differences exact.
-   * - ``pready`` and ``credit`` paths
-     - ``pready`` follows ``rst_n`` combinationally, and the credit return is
-       ``llr_tvalid && llr_tready``, a path from an input port into the
-       admission logic. Both need port constraints at layout.
+       build. Synthesized alone, the Babai unit misses by 61 ps on the
+       cancellation of the remaining rows after the first symbol decision,
+       which the exact residuals did not change but which synthesis now
+       builds as a ripple adder.
+   * - Vector handshake path
+     - Binding at the handshake runs from ``vec_tuser`` through eight tag
+       compares and the ring's close and count logic into flip-flops. It
+       meets the clock with the 20 % input delay of the constraints, and a
+       larger input delay would need a register stage at the port.
+   * - A vector waiting on its slot
+     - A vector bound to a slot that is still loading holds the head of the
+       input buffer until the slot is loaded, as the specification requires,
+       so a slowly sent context stalls later vectors of other contexts.
    * - Output buffer macro
      - The behavioural model of the register-file macro assumes active-high
        enables and read data held while the read enable is low. The platform
        ships no simulation model to confirm either.
    * - Sign extension
      - One simulator zero-extended ``$signed`` casts of packed array elements.
-       The Babai unit sign-extends explicitly.
-   * - Binding timing in the model
-     - The reference model binds vectors in handshake order, so it cannot
-       predict a late context rescuing a vector that waits for a credit. The
-       tests avoid that case.
+       The Babai and expand units sign-extend explicitly.
+   * - Expand reference assertions
+     - The simulation assertions that recompute each side from
+       ``(b - r s)^2`` skip a side's difference once its sum is saturated.
+   * - Gate-level test
+     - The gate-level test runs one seed of well-formed traffic with no
+       register write, error or reset during traffic, because the C++
+       harness is two-state and cannot show unknowns.

@@ -23,16 +23,18 @@ target.
   with the same ports.
 - Real-valued breadth-first K-best search with Schnorr-Euchner enumeration,
   the R_kk-scaled constellation, a Babai pre-pass and the level-dependent
-  threshold floored at the Babai partial distance.
-- Bit-exact ordering rules (metric, parent rank, symbol) and saturating
-  metrics, so the RTL matches the C++ reference model beat for beat.
+  threshold, floored halfway between the Babai partial distance and C.
+- Exact residuals with only the square quantized, bit-exact ordering rules
+  (metric, parent rank, symbol) and saturating metrics, so the RTL matches
+  the C++ reference model beat for beat.
 - Cancellation spread over the levels by a fixed schedule, at most four
   product terms per survivor per level, each formed with shifted adds.
 - Max-log LLRs with NR modulation-mapper labels, scaling by the
   noise-variance reciprocal, rounding and a per-context clip, with fallback
   and saturation flags.
-- Eight-context ring with allocation-order binding, stale-context recovery,
-  header and framing checks, and sticky error bits with an interrupt.
+- Eight-context ring with allocation-order binding at the vector handshake,
+  stale-context recovery, header and framing checks, and sticky error bits
+  with an interrupt.
 - Credit-based admission: vectors leave in order, one output per input,
   under any backpressure.
 
@@ -73,9 +75,12 @@ recompiles only the files that its change touches.
 | `.ci/run` on 2 cores | not yet recorded | |
 | `.ci/run` on 8 cores | not yet recorded | |
 
-`make synth` synthesizes the large build at the slow corner, and
+`make synth` synthesizes both builds and times setup at the slow corner and
+hold at the fast corner. `make pnr` lays out the small build, `make eqcheck`
+compares the RTL with the synthesized netlists, and `make gls` runs the
+small-build netlist from an unknown state through reset and a traffic test.
 `make perf-ber`, `make perf-nmse` and `make perf-prune` measure detection
-quality. They run outside CI. The tests are described in
+quality. All of these run outside CI. The tests are described in
 [dv/tests/README.rst](dv/tests/README.rst) and the test plan in
 [doc/test_plan.rst](doc/test_plan.rst).
 
@@ -85,18 +90,22 @@ quality. They run outside CI. The tests are described in
 |---|---|---|---|
 | Latency, large build | under 200 cycles | 190 cycles, fixed | `make test` (latency test) |
 | Latency, small build | under 200 cycles | 74 cycles, fixed | `make test` (latency test) |
-| Vector period, contexts sent ahead, K max | 4 cycles | 4.000 cycles over 2,015 vectors | `make test` (throughput test) |
+| Vector period, contexts sent ahead, 12 vectors a context, K max | 4 cycles | 4.000 cycles over 2,015 vectors, both builds | `make test` (throughput test) |
 | Vector period, context sent after the previous context's vectors | reported | 4.398 cycles (large) | `make test` (throughput test) |
-| BER gap to exhaustive ML at 1e-3, 4x4 16-QAM, K = 16, pruning off | at most 0.3 dB | 0.04 dB | `make perf-ber` |
-| LLR NMSE, small build, 2x2 256-QAM, K = 8, 30 dB | at most -30 dB | -26.3 dB (missed) | `make perf-nmse` |
-| LLR NMSE, large build, 4x4 64-QAM, K = 16, 24 dB | at most -30 dB | -28.9 dB (missed) | `make perf-nmse` |
-| BER loss of the first alpha set at 1e-3 | at most 0.1 dB | 0.39 dB (missed) | `make perf-prune` |
-| Reduction in expansions, first alpha set | reported | 83.8 % | `make perf-prune` |
-| Line and branch coverage | at least 90 % | 98.8 % of lines, 98.5 % of branches, every cover point hit | `make coverage` |
-| Drawn one-line RTL faults caught | every one, at most two waived | 28 of 30 killed, 2 waived | `make mutants` |
-| Worst setup slack at 480 MHz, slow corner, ideal clocks | no negative slack | -39.9 ps (missed, 99 failing endpoints) | `make synth` |
+| BER gap to exhaustive ML at 1e-3, 4x4 16-QAM, K = 16, pruning off | at most 0.3 dB | 0.03 dB | `make perf-ber` |
+| LLR NMSE, small build, 2x2 256-QAM, K = 8, 30 dB | at most -30 dB | -39.2 dB | `make perf-nmse` |
+| LLR NMSE, large build, 4x4 64-QAM, K = 16, 24 dB | at most -30 dB | -41.0 dB | `make perf-nmse` |
+| BER loss of the first alpha set at 1e-3 | at most 0.1 dB | 0.07 dB | `make perf-prune` |
+| Reduction in expansions, first alpha set | reported | 82.7 % | `make perf-prune` |
+| Line and branch coverage | at least 90 % | @COVERAGE@ | `make coverage` |
+| Drawn one-line RTL faults caught | every one, at most two waived | @MUTANTS@ | `make mutants-full` |
+| Worst setup slack at 480 MHz, slow corner, ideal clocks, large build | no negative slack | @LARGE_WNS@ | `make synth-large` |
+| Worst setup slack at 480 MHz, slow corner, ideal clocks, small build | no negative slack | @SMALL_WNS@ | `make synth-small` |
+| Layout of the small build at 480 MHz | no negative setup or hold slack, no DRC violation | @PNR@ | `make pnr` |
 
-Layout (`make pnr`) and the netlist equivalence check have not been run.
+The equivalence check (`make eqcheck`) has not reached a verdict, and the
+large build has not been laid out. The gate-level test (`make gls`) is
+@GLS@.
 
 ## Known issues
 
