@@ -18,7 +18,7 @@ Missed targets
      - Reason and attempts
    * - Setup timing at 480 MHz, large build, slow corner (``make synth``)
      - no negative slack
-     - @LARGE_WNS@
+     - -127.8 ps, 5,143 failing endpoints (-39.9 ps with the previous arithmetic)
      - Two attempts were made in the RTL before the metrics changed to exact
        residuals. The first pipelined and precomputed paths in expand, Babai
        and merge (from -327 ps). The second split the merge bank's retire and
@@ -29,7 +29,9 @@ Missed targets
        state and head register, and the table read on the token's slot into
        the first expand stage. Both need the slot announced a cycle ahead
        and a fill path that is split or precomputed, which are not built. The
-       figure is ``report_checks`` with ideal clocks before layout.
+       figure is ``report_checks`` with ideal clocks before layout. The
+       failing endpoints are 4,720 in merge, 350 in expand, 56 in cancel, 12
+       in the LLR unit and 5 in Babai.
    * - Setup timing at 480 MHz, small build, slow corner (``make synth``)
      - no negative slack
      - -2.0 ps, 1 failing endpoint

@@ -71,8 +71,8 @@ recompiles only the files that its change touches.
 
 | Run | Result | Date |
 |---|---|---|
-| last `make full` | not yet recorded | |
-| `.ci/run` on 2 cores | not yet recorded | |
+| last `make full` | passed: 28 of 30 mutants killed and 2 waived, the merge order proved to depth 20 | 2026-12-20 |
+| `.ci/run` on 2 cores (`taskset -c 0,1`, empty HOME) | passed in 29.4 minutes (1,765 s) | 2026-12-20 |
 | `.ci/run` on 8 cores | not yet recorded | |
 
 `make synth` synthesizes both builds and times setup at the slow corner and
@@ -97,15 +97,30 @@ quality. All of these run outside CI. The tests are described in
 | LLR NMSE, large build, 4x4 64-QAM, K = 16, 24 dB | at most -30 dB | -41.0 dB | `make perf-nmse` |
 | BER loss of the first alpha set at 1e-3 | at most 0.1 dB | 0.07 dB | `make perf-prune` |
 | Reduction in expansions, first alpha set | reported | 82.7 % | `make perf-prune` |
-| Line and branch coverage | at least 90 % | @COVERAGE@ | `make coverage` |
-| Drawn one-line RTL faults caught | every one, at most two waived | @MUTANTS@ | `make mutants-full` |
-| Worst setup slack at 480 MHz, slow corner, ideal clocks, large build | no negative slack | @LARGE_WNS@ | `make synth-large` |
-| Worst setup slack at 480 MHz, slow corner, ideal clocks, small build | no negative slack | @SMALL_WNS@ | `make synth-small` |
-| Layout of the small build at 480 MHz | no negative setup or hold slack, no DRC violation | @PNR@ | `make pnr` |
+| Line and branch coverage | at least 90 % | 98.9 % of lines, 98.2 % of branches, every cover point hit | `make coverage` |
+| Drawn one-line RTL faults caught | every one, at most two waived | 28 of 30 killed, 2 waived | `make mutants-full` |
+| Worst setup slack at 480 MHz, slow corner, ideal clocks, large build | no negative slack | -127.8 ps (missed, 5,143 failing endpoints) | `make synth-large` |
+| Worst setup slack at 480 MHz, slow corner, ideal clocks, small build | no negative slack | -2.0 ps (missed, 1 failing endpoint) | `make synth-small` |
+| Layout of the small build at 480 MHz | no negative setup or hold slack, no DRC violation | met after routing (table below) | `make pnr` |
 
-The equivalence check (`make eqcheck`) has not reached a verdict, and the
-large build has not been laid out. The gate-level test (`make gls`) is
-@GLS@.
+Layout of the small build at 480 MHz with the output buffer macro
+(`make pnr`):
+
+| Figure | After clock tree synthesis | After routing |
+|---|---|---|
+| Worst setup slack, slow corner | +300.1 ps | +308.2 ps |
+| Worst hold slack, fast corner | +13.4 ps | +16.2 ps |
+| Router DRC violations, unrouted nets | | 0, 0 |
+| Die area, utilization | | 94,701 um², 47.4 % |
+| Standard cells, macros | | 302,814, 5 |
+| Total power, slow corner, vectorless | | 51.6 mW |
+
+The small-build netlist passes the gate-level test (`make gls`): started from
+an unknown state, it leaves reset with every port at the value the
+specification gives and matches the reference model on 96 beats of traffic
+with random valid and ready. The equivalence check (`make eqcheck`) gave no
+verdict on the small build within one hour, and the large build has been
+neither checked nor laid out.
 
 ## Known issues
 
