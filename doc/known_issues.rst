@@ -61,7 +61,8 @@ Not yet built or not yet run
        on the machine used.
    * - Equivalence
      - ``make eqcheck-small`` gave no answer within one hour and 8 GB on the
-       small build, and no point was reported unproven before it was stopped.
+       small build of the previous RTL revision, and no point was reported
+       unproven before it was stopped. It has not been run on this revision.
        The large build has not been checked. The job treats X constants of
        the RTL as don't-care, which weakens a pass.
    * - Mutants

@@ -119,8 +119,9 @@ The small-build netlist passes the gate-level test (`make gls`): started from
 an unknown state, it leaves reset with every port at the value the
 specification gives and matches the reference model on 96 beats of traffic
 with random valid and ready. The equivalence check (`make eqcheck`) gave no
-verdict on the small build within one hour, and the large build has been
-neither checked nor laid out.
+verdict within one hour on the small build of the previous RTL revision and
+has not been run on this one, and the large build has been neither checked
+nor laid out.
 
 ## Known issues
 
