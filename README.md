@@ -73,7 +73,7 @@ recompiles only the files that its change touches.
 |---|---|---|
 | last `make full` | passed: 28 of 30 mutants killed and 2 waived, the merge order proved to depth 20 | 2026-12-20 |
 | `.ci/run` on 2 cores (`taskset -c 0,1`, empty HOME) | passed in 29.4 minutes (1,765 s) | 2026-12-20 |
-| `.ci/run` on 8 cores | not yet recorded | |
+| `.ci/run` on 8 cores, empty HOME | passed in 11.1 minutes (667 s) | 2026-12-20 |
 
 `make synth` synthesizes both builds and times setup at the slow corner and
 hold at the fast corner. `make pnr` lays out the small build, `make eqcheck`
