@@ -217,6 +217,14 @@ package nks_pkg;
     logic signed [MAX_LEVELS-1:0][Z_W-1:0] z;
   } nks_adm_t;
 
+  // Slot announcement of a burst, high in the cycle before the token and
+  // with the token's vid and slot, so each stage can latch its table slice.
+  typedef struct packed {
+    logic valid;
+    logic [VID_W-1:0] vid;
+    logic [SLOT_W-1:0] slot;
+  } nks_ann_t;
+
   // per-vector token
   typedef struct packed {
     logic valid;
