@@ -33,16 +33,22 @@ endef
 $(foreach build,$(FLOW_BUILDS),$(eval $(call flow_synth_rules,$(build))))
 
 # layout of the synthesized netlist, from scratch on every call
-$(addprefix pnr-,$(FLOW_BUILDS)): pnr-%: $(BUILD)/synth-%/nks_top.v syn/config.mk
+# a PNR_MEMORY_GB of 0 sets no bound
+PNR_NETLIST ?=
+PNR_TIME_LIMIT ?= 5400
+PNR_MEMORY_GB ?= 0
+PNR_BOUND = python3 syn/run_bounded.py --time $(PNR_TIME_LIMIT) --memory-gb $(PNR_MEMORY_GB)
+
+$(addprefix pnr-,$(FLOW_BUILDS)): pnr-%: $(or $(PNR_NETLIST),$(BUILD)/synth-%/nks_top.v) syn/config.mk syn/run_bounded.py
 	@$(call need,$(PNR) python3)
 	@[ -n "$(FLOW_HOME)" ] && [ -f "$(FLOW_HOME)/Makefile" ] || { echo "error: FLOW_HOME does not hold the flow" >&2; exit 1; }
 	@rm -rf $(BUILD)/pnr-$*
 	@mkdir -p $(BUILD)/pnr-$*
-	@start=$$(date +%s); status=0; \
-	$(call pnr_run,$(BUILD)/pnr-$*,$*,$<) > $(BUILD)/pnr-$*/flow.log 2>&1 || status=$$?; \
-	echo "layout of the $* build ended with status $$status after $$(( $$(date +%s) - start )) s" \
-	  | tee $(BUILD)/pnr-$*/time.txt; \
-	[ $$status -eq 0 ] || { tail -n 30 $(BUILD)/pnr-$*/flow.log; exit 1; }
+	@status=0; \
+	$(PNR_BOUND) --record $(BUILD)/pnr-$*/run.txt -- $(call pnr_run,$(BUILD)/pnr-$*,$*,$<) \
+	  > $(BUILD)/pnr-$*/flow.log 2>&1 || status=$$?; \
+	echo "layout of the $* build ended with status $$status"; \
+	[ $$status -eq 0 ] || tail -n 30 $(BUILD)/pnr-$*/flow.log
 	$(call pnr_report,$(BUILD)/pnr-$*,$*) | tee $(BUILD)/pnr-$*/summary.txt
 
 # equivalence of RTL and netlist, the output buffer macro compared at its pins
