@@ -27,8 +27,7 @@ hold_run = NKS_NETLIST=$(1) NKS_SDC=$(2) NKS_LIBS="$(3)" NKS_REPORTS=$(4) $(PNR)
 # layout under the stock flow, from the synthesized netlist
 FLOW_JOBS ?= $(shell jobs=$$(nproc); echo $$(( jobs < 4 ? jobs : 4 )))
 PNR_EXE ?= $(shell command -v $(PNR))
-PNR_TIME_LIMIT ?= 5400
-pnr_run = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL timeout $(PNR_TIME_LIMIT) make -f $(FLOW_HOME)/Makefile \
+pnr_run = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(1)) NKS_BUILD=$(2) \
   SYNTH_NETLIST_FILES=$(abspath $(3)) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(FLOW_JOBS) finish
 pnr_report = python3 tools/pnr_report.py $(1) $(2)
