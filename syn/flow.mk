@@ -50,20 +50,30 @@ $(addprefix eqcheck-,$(FLOW_BUILDS)): eqcheck-%: $(BUILD)/synth-%/nks_top.v
 	@$(call need,$(EQUIV))
 	$(call equiv_run,$(BUILD)/eqcheck-$*,$(BUILD)/synth-$*,$(SLOW_LIBS) $(MACRO_LIBS))
 
-# small-build netlist from unknown state, reset values and a traffic test against the model
+# small-build netlist from unknown state: two resets, register accesses and traffic with faults against the model
 GLS_BUILD = $(BUILD)/gls
-GLS_SEED ?= 7
-GLS_CONTEXTS ?= 8
+GLS_SEEDS ?= 7 21 42
+GLS_CONTEXTS ?= 24
 GLS_SOURCES := dv/gls/gls_vectors.cpp dv/tb/stimulus.cpp dv/model/nks_model.cpp
+GLS_SUMMARY := '^phase 1: ([0-9]+) beats of \1$$' '^phase 2: [0-9]+ beats of [0-9]+ before the reset$$' \
+  '^phase 3: ([0-9]+) beats of \1$$' '^first reset: E0 at edge ' '^second reset: E0 at edge ' \
+  '^gate-level test seed [0-9]+: [0-9]+ beats checked, [0-9]+ checks, 0 errors, [0-9]+ cycles$$'
 
 gls: $(call flow_netlist,small) dv/gls/nks_gls_tb.sv $(GLS_SOURCES)
 	@$(call need,g++ $(firstword $(SIM_RUN)))
-	@rm -rf $(GLS_BUILD)/stimulus
-	@mkdir -p $(GLS_BUILD)/stimulus
+	@mkdir -p $(GLS_BUILD)
 	g++ -std=c++17 -O1 -DNKS_BUILD_SMALL -Idv/model -Idv/tb $(GLS_SOURCES) -o $(GLS_BUILD)/gls_vectors
-	$(GLS_BUILD)/gls_vectors $(GLS_BUILD)/stimulus $(GLS_SEED) $(GLS_CONTEXTS)
-	$(call gls_run,nks_gls_tb,$(GLS_BUILD),dv/gls/nks_gls_tb.sv $< rtl/models/fakeregfile_64x64.sv,\
-	  +vectors=$(GLS_BUILD)/stimulus +seed=$(GLS_SEED)) > $(GLS_BUILD)/gls.log 2>&1 \
-	  || { tail -n 30 $(GLS_BUILD)/gls.log; exit 1; }
-	@grep -E '^gate-level test seed [0-9]+: ([0-9]+) beats of \1, [0-9]+ checks, 0 errors' $(GLS_BUILD)/gls.log \
-	  || { echo "error: the gate-level test gave no passing summary" >&2; tail -n 30 $(GLS_BUILD)/gls.log; exit 1; }
+	@for seed in $(GLS_SEEDS); do \
+	  dir=$(GLS_BUILD)/seed-$$seed; rm -rf $$dir; mkdir -p $$dir/stimulus; \
+	  $(GLS_BUILD)/gls_vectors $$dir/stimulus $$seed $(GLS_CONTEXTS) || exit 1; \
+	  start=$$(date +%s); \
+	  $(call gls_run,nks_gls_tb,$(GLS_BUILD),dv/gls/nks_gls_tb.sv $< rtl/models/fakeregfile_64x64.sv,\
+	    +vectors=$$dir/stimulus +seed=$$seed) > $$dir/gls.log 2>&1 \
+	    || { tail -n 30 $$dir/gls.log; echo "error: the gate-level test failed with seed $$seed" >&2; exit 1; }; \
+	  for pattern in $(GLS_SUMMARY); do \
+	    grep -qE "$$pattern" $$dir/gls.log \
+	      || { tail -n 30 $$dir/gls.log; echo "error: seed $$seed gave no line matching $$pattern" >&2; exit 1; }; \
+	  done; \
+	  grep -E '^(phase|first reset|second reset|LLR payload|gate-level test)' $$dir/gls.log; \
+	  echo "seed $$seed took $$(( $$(date +%s) - start )) s"; \
+	done
