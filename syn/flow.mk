@@ -53,7 +53,7 @@ $(addprefix eqcheck-,$(FLOW_BUILDS)): eqcheck-%: $(BUILD)/synth-%/nks_top.v
 # small-build netlist from unknown state: two resets, register accesses and traffic with faults against the model
 GLS_BUILD = $(BUILD)/gls
 GLS_SEEDS ?= 7 21 42
-GLS_CONTEXTS ?= 24
+GLS_CONTEXTS ?= 160
 GLS_SOURCES := dv/gls/gls_vectors.cpp dv/tb/stimulus.cpp dv/model/nks_model.cpp
 GLS_SUMMARY := '^phase 1: ([0-9]+) beats of \1$$' '^phase 2: [0-9]+ beats of [0-9]+ before the reset$$' \
   '^phase 3: ([0-9]+) beats of \1$$' '^first reset: E0 at edge ' '^second reset: E0 at edge ' \

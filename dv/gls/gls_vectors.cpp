@@ -1,5 +1,6 @@
 #include <sys/stat.h>
 
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <random>
@@ -70,15 +71,20 @@ void poison(const nks::Build& build, nks_tb::ContextItem* context, Fault fault) 
   }
 }
 
-// A vector whose tag matches no context of the phase, placed after the first vector of a context,
-// binds to nothing whatever the timing, so it leaves as an unmatched error vector.
+// A vector whose tag matches none of the contexts that can be open at its handshake, placed after
+// the first vector of a context, binds to nothing whatever the timing, so it leaves as an unmatched
+// error vector.
 void add_unmatched(nks_tb::Scenario* scenario, int context, std::mt19937_64* rng) {
   uint8_t tag = 0;
   bool used = true;
   while (used) {
     tag = static_cast<uint8_t>((*rng)());
     used = false;
-    for (const nks_tb::ContextItem& item : scenario->contexts) used = used || item.fields.tag == tag;
+    for (int index = std::max(0, context - nks::kSlots); index <= context + nks::kSlots; ++index) {
+      if (index < static_cast<int>(scenario->contexts.size())) {
+        used = used || scenario->contexts[index].fields.tag == tag;
+      }
+    }
   }
   nks_tb::VectorItem vector = {};
   vector.tag = tag;

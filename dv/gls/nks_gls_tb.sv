@@ -5,7 +5,7 @@ module nks_gls_tb;
   localparam int PHASES = 3;
   localparam int RESET_CYCLES = 8;
   localparam int QUIET_CYCLES = 256;
-  localparam int MAX_ITEMS = 8192;
+  localparam int MAX_ITEMS = 32768;
   localparam int MAX_ACCESSES = 64;
   localparam int APB_WAIT_LIMIT = 8;
 
@@ -147,6 +147,7 @@ module nks_gls_tb;
       ctx_last[ctx_base[index+1]] = last[0];
       ctx_data[ctx_base[index+1]] = data[63:0];
       ctx_base[index+1]++;
+      if (ctx_base[index+1] == MAX_ITEMS) $fatal(1, "%s reaches the limit of %0d items", dir, MAX_ITEMS);
     end
     $fclose(file);
 
@@ -158,6 +159,7 @@ module nks_gls_tb;
       vec_tag[vec_base[index+1]] = tag[7:0];
       vec_data[vec_base[index+1]] = data[127:0];
       vec_base[index+1]++;
+      if (vec_base[index+1] == MAX_ITEMS) $fatal(1, "%s reaches the limit of %0d items", dir, MAX_ITEMS);
     end
     $fclose(file);
 
@@ -169,6 +171,7 @@ module nks_gls_tb;
       exp_user[exp_base[index+1]] = user;
       exp_last[exp_base[index+1]] = last[0];
       exp_base[index+1]++;
+      if (exp_base[index+1] == MAX_ITEMS) $fatal(1, "%s reaches the limit of %0d items", dir, MAX_ITEMS);
     end
     $fclose(file);
 
@@ -202,6 +205,7 @@ module nks_gls_tb;
       apb_error[apb_base[index+1]] = error_flag[0];
       apb_irq[apb_base[index+1]] = irq_flag[0];
       apb_base[index+1]++;
+      if (apb_base[index+1] == MAX_ACCESSES) $fatal(1, "%s reaches the limit of %0d accesses", path, MAX_ACCESSES);
     end
     $fclose(file);
     if (apb_base[index+1] == apb_base[index]) $fatal(1, "%s holds no access", path);
