@@ -152,6 +152,7 @@ void Bench::restart_streams() {
   ctx_valid_ = false;
   ctx_fired_ = false;
   ctx_pause_left_ = 0;
+  ctx_delay_left_ = -1;
   vec_fired_ = false;
   next_vector_ = std::max(next_vector_, scenario.first_vector(contexts_done_));
   vec_valid_ = false;
@@ -324,7 +325,10 @@ void Bench::sample_and_clock() {
     int index = in_flight_.front();
     valid_seen_for_ = index;
     if (qualified_[index]) latencies.push_back(static_cast<int>(cycle_ - handshake_cycles[index]));
+    valid_cycles.resize(scenario.vectors.size(), -1);
+    valid_cycles[index] = cycle_;
   }
+  if (running && top_->ctx_tvalid && !top_->ctx_tready && next_beat_ == 0) ++header_waits;
 
   uint64_t ctx_data = top_->ctx_tdata;
   bool ctx_last = top_->ctx_tlast;
@@ -353,6 +357,14 @@ void Bench::sample_and_clock() {
       open = open || state == nks::Model::SlotState::kLoading || state == nks::Model::SlotState::kOpen;
     }
     if (!open && vector_ready_faults_++ == 0) check(false, "vec_tready high while no slot is open");
+  }
+  if (running && sampled_vec_valid_ && !sampled_vec_ready_) {
+    bool open = false;
+    for (int slot = 0; slot < nks::kSlots; ++slot) {
+      nks::Model::SlotState state = model.slot_state(slot);
+      open = open || state == nks::Model::SlotState::kLoading || state == nks::Model::SlotState::kOpen;
+    }
+    if (!open) ++vector_port_waits;
   }
 
   // A vector binds on the slot states at the start of its cycle, so it goes to
@@ -467,6 +479,7 @@ void Bench::drive() {
   // context stream
   if (ctx_fired_) {
     ctx_valid_ = false;
+    ctx_delay_left_ = -1;
     if (++next_beat_ == static_cast<int>(scenario.contexts[next_context_].beats.size())) {
       ++next_context_;
       next_beat_ = 0;
@@ -480,6 +493,13 @@ void Bench::drive() {
     const ContextItem& item = scenario.contexts[next_context_];
     if (item.after_vectors >= 0 && next_beat_ == 0) allowed = allowed && handshakes_ >= item.after_vectors;
     if (item.at_vector_edge && next_beat_ == 0) allowed = false;
+    if (item.delay > 0 && next_beat_ == 0) {
+      if (ctx_delay_left_ < 0 && allowed) ctx_delay_left_ = item.delay;
+      if (ctx_delay_left_ > 0) {
+        --ctx_delay_left_;
+        allowed = false;
+      }
+    }
     if (traffic.ctx_pause > 0) {
       if (ctx_pause_left_ > 0) {
         --ctx_pause_left_;

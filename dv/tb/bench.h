@@ -123,6 +123,11 @@ class Bench {
   // measurements
   std::vector<int> latencies;
   std::vector<long> handshake_cycles;
+  // first cycle with llr_tvalid high for each vector, -1 until then
+  std::vector<long> valid_cycles;
+  // cycles in which a first header beat waited for a slot, and a vector waited with no slot open
+  long header_waits = 0;
+  long vector_port_waits = 0;
   // edge of the first and last accepted beat of each context, -1 until then
   std::vector<long> context_first_cycle;
   std::vector<long> context_done_cycle;
@@ -170,6 +175,7 @@ class Bench {
   bool ctx_valid_ = false;
   bool ctx_fired_ = false;
   int ctx_pause_left_ = 0;
+  int ctx_delay_left_ = -1;
 
   // vector stream
   int next_vector_ = 0;

@@ -18,6 +18,8 @@ struct ContextItem {
   int after_vectors = -1;
   // and then only in a cycle where the next vector is offered with vec_tready high
   bool at_vector_edge = false;
+  // and then held back for this many more cycles
+  int delay = 0;
 };
 
 struct VectorItem {
