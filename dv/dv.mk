@@ -37,9 +37,9 @@ DV_DEFINES_small := -DNKS_BUILD_SMALL
 DV_RTL = $(filter-out +% -%,$(shell cat $(DV_FILELIST_$(1)) 2> /dev/null))
 
 DV_SOURCES := dv/tb/main.cpp dv/tb/bench.cpp dv/tb/stimulus.cpp dv/tests/tests.cpp dv/tests/tests_errors.cpp \
-  dv/tests/tests_fullk.cpp dv/model/nks_model.cpp
+  dv/tests/tests_fullk.cpp dv/tests/tests_churn.cpp dv/model/nks_model.cpp
 DV_HEADERS := dv/tb/bench.h dv/tb/stimulus.h dv/tests/tests.h dv/tests/tests_errors.h dv/tests/tests_fullk.h \
-  dv/model/nks_model.h
+  dv/tests/tests_churn.h dv/model/nks_model.h
 DV_CHECKS := dv/tb/nks_checks.sv
 DV_CASES := dv/tests/cases/channels.list
 DV_GENERATOR := dv/gen/make_cases.py dv/gen/check_gen.py $(wildcard dv/gen/nks_gen/*.py)

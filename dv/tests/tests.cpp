@@ -5,6 +5,7 @@
 #include <functional>
 #include <map>
 
+#include "tests_churn.h"
 #include "tests_errors.h"
 #include "tests_fullk.h"
 
@@ -419,6 +420,8 @@ bool run_test(const std::string& name, Bench* bench, const Options& options) {
       {"outer_points", outer_points},
       {"metric_crossing", metric_crossing},
       {"deep_fallback", deep_fallback},
+      {"context_churn", context_churn},
+      {"churn_throughput", churn_throughput},
   };
   auto found = tests.find(name);
   if (found == tests.end()) return false;
