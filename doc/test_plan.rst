@@ -57,6 +57,9 @@ Features
    * - Reset under traffic and the first edge after reset
      - reset_traffic, regs_reset
      - reset_in_traffic, apb_at_release
+   * - Context changes at full rate, contexts ahead, just in time, late and faulty
+     - context_churn, churn_throughput
+     - ring_full
    * - Enable cleared under traffic
      - enable_toggle
      - none
