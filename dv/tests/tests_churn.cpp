@@ -222,11 +222,13 @@ Plan build_scenario(Bench* bench, const Options& options) {
     plan.poison.push_back(fault);
   }
 
+  // runs of contexts sent ahead long enough to fill the ring
+  Timing chosen = Timing::kAhead;
+  int run = 0;
   for (int context = 0; context < contexts; ++context) {
-    Timing chosen = Timing::kAhead;
-    if (timing == "mixed") {
-      int pick = draw(rng, 0, 3);
-      chosen = pick < 2 ? Timing::kAhead : pick == 2 ? Timing::kJustInTime : Timing::kLate;
+    if (timing == "mixed" && run-- == 0) {
+      chosen = static_cast<Timing>(draw(rng, 0, 2));
+      run = chosen == Timing::kAhead ? draw(rng, 0, 11) : draw(rng, 0, 2);
     }
     plan.timing.push_back(chosen);
     ContextItem& item = scenario.contexts[context];
@@ -440,7 +442,7 @@ void context_churn(Bench* bench, const Options& options) {
     if (handshake <= done + kLoadCycles) ++loading;
   }
   std::string timing = options.text("timing", "ahead");
-  if (options.number("ring_full", 1)) bench->check(bench->header_waits > 0, "the ring never filled");
+  bench->check(bench->header_waits > 0, "the ring never filled");
   if (timing == "mixed") {
     bench->check(early > 0, "no vector was accepted before its context packet ended");
     bench->check(bench->vector_port_waits > 0, "no vector waited at the port for a late context");
