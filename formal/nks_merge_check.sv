@@ -137,7 +137,8 @@ module nks_merge_check
       .kids_i(kids),
       .tok_i(tok),
       .node_o(node),
-      .tok_o(node_tok)
+      .tok_o(node_tok),
+      .ann_o()
   );
 
   // survivor bursts

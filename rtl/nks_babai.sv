@@ -6,7 +6,8 @@ module nks_babai
     parameter type slot_t = nks_slot_t,
     parameter type tab_t = nks_row_tab_t,
     parameter type node_t = nks_node_t,
-    parameter type tok_t = nks_tok_t
+    parameter type tok_t = nks_tok_t,
+    parameter type ann_t = nks_ann_t
 ) (
     input  logic  clk,
     input  logic  rst_n,
@@ -15,6 +16,7 @@ module nks_babai
     input  tab_t  tab_i     [SLOTS][MAX_LEVELS],
     output node_t root_o,
     output tok_t  root_tok_o,
+    output ann_t  root_ann_o,
     output tok_t  tok_o
 );
 
@@ -256,6 +258,14 @@ module nks_babai
     root_o.first = root_valid_q;
     root_tok_o = root_tok_q;
     root_tok_o.valid = root_valid_q;
+  end
+
+  // root announcement, in the admission cycle
+  always_comb begin
+    root_ann_o = '0;
+    root_ann_o.valid = adm_i.valid;
+    root_ann_o.vid = adm_i.vid;
+    root_ann_o.slot = adm_i.slot;
   end
 
   // delay that brings a short build to the common latency

@@ -5,16 +5,19 @@ module nks_cancel
     parameter int ROW = 1,
     parameter type node_t = nks_node_t,
     parameter type tok_t = nks_tok_t,
-    parameter type tab_t = nks_row_tab_t
+    parameter type tab_t = nks_row_tab_t,
+    parameter type ann_t = nks_ann_t
 ) (
     input logic clk,
     input logic rst_n,
     input node_t node_i,
     input tok_t tok_i,
+    input ann_t ann_i,
     input tab_t tab_i[SLOTS],
     input rval_t [CANCEL_TERMS-1:0] entry_i[SLOTS],
     output node_t node_o,
-    output tok_t tok_o
+    output tok_t tok_o,
+    output ann_t ann_o
 );
 
   localparam int MAG_W = SYM_W - 1;
@@ -80,23 +83,20 @@ module nks_cancel
     return parts;
   endfunction
 
-  // table slice of the burst
+  // table slice of the burst, latched from the announcement
   terms_t terms_in;
   terms_t terms_q;
-  terms_t terms;
 
   always_comb begin
-    terms_in.active = tab_i[tok_i.slot].active;
-    terms_in.mod = tab_i[tok_i.slot].mod;
-    terms_in.entry = entry_i[tok_i.slot];
-    terms_in.sub = tab_i[tok_i.slot].sub;
+    terms_in.active = tab_i[ann_i.slot].active;
+    terms_in.mod = tab_i[ann_i.slot].mod;
+    terms_in.entry = entry_i[ann_i.slot];
+    terms_in.sub = tab_i[ann_i.slot].sub;
   end
 
   always_ff @(posedge clk) begin
-    if (tok_i.valid) terms_q <= terms_in;
+    if (ann_i.valid) terms_q <= terms_in;
   end
-
-  assign terms = tok_i.valid ? terms_in : terms_q;
 
   // decided symbol
   sym_t sym;
@@ -115,7 +115,7 @@ module nks_cancel
     next_value = '0;
     next_carry = 1'b0;
     if (sym != '0) begin
-      next_value = negative ? S_W'(terms.sub[mag[MAG_W-1:1]]) : ~S_W'(terms.sub[mag[MAG_W-1:1]]);
+      next_value = negative ? S_W'(terms_q.sub[mag[MAG_W-1:1]]) : ~S_W'(terms_q.sub[mag[MAG_W-1:1]]);
       next_carry = !negative;
     end
   end
@@ -126,7 +126,7 @@ module nks_cancel
   always_comb begin
     for (int t = 0; t < CANCEL_TERMS; t++) begin
       parts[t] = '0;
-      if (TERMS[t].used) parts[t] = negated_product(terms.entry[t], node_i.sym[TERMS[t].source]);
+      if (TERMS[t].used) parts[t] = negated_product(terms_q.entry[t], node_i.sym[TERMS[t].source]);
     end
   end
 
@@ -158,19 +158,22 @@ module nks_cancel
     end
   end
 
-  // slot and token registers
+  // slot, token and announcement registers
   logic  slot_valid_q;
   logic  tok_valid_q;
   node_t node_q;
   tok_t  tok_q;
+  ann_t  ann_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_valid_q <= 1'b0;
       tok_valid_q  <= 1'b0;
+      ann_q        <= '0;
     end else begin
       slot_valid_q <= node_i.valid;
       tok_valid_q  <= tok_i.valid;
+      ann_q        <= ann_i;
     end
   end
 
@@ -186,6 +189,8 @@ module nks_cancel
     tok_o.valid = tok_valid_q;
   end
 
+  assign ann_o = ann_q;
+
   // table fields this unit does not read
   logic unused;
   always_comb begin
@@ -194,7 +199,7 @@ module nks_cancel
       unused ^= ^{tab_i[s].mult, tab_i[s].step, tab_i[s].col, tab_i[s].coef};
     end
     for (int t = 0; t < CANCEL_TERMS; t++) begin
-      if (!TERMS[t].used) unused ^= ^terms.entry[t];
+      if (!TERMS[t].used) unused ^= ^terms_q.entry[t];
     end
   end
 
@@ -211,11 +216,44 @@ module nks_cancel
   logic out_next;
   logic [RANK_W-1:0] in_rank_prev;
   logic [RANK_W-1:0] out_rank_prev;
+  logic [SLOT_W-1:0] burst_slot;
+  logic burst_err;
+  terms_t terms_tok;
 
   assign in_next = node_i.valid && !node_i.first;
+  assign burst_slot = tok_i.valid ? tok_i.slot : tok_q.slot;
+  assign burst_err = tok_i.valid ? tok_i.err : tok_q.err;
   assign out_next = node_o.valid && !node_o.first;
   assign in_rank_prev = node_i.rank - 1'b1;
   assign out_rank_prev = node_o.rank - 1'b1;
+
+  // slice of the burst's own slot
+  always_comb begin
+    terms_tok.active = tab_i[burst_slot].active;
+    terms_tok.mod = tab_i[burst_slot].mod;
+    terms_tok.entry = entry_i[burst_slot];
+    terms_tok.sub = tab_i[burst_slot].sub;
+  end
+
+  // announcement a cycle ahead of slot 0, in and out
+  a_ann_ahead :
+  assert property (ann_i.valid |=> tok_i.valid);
+  a_ann_behind :
+  assert property (tok_i.valid |-> $past(ann_i.valid));
+  a_ann_fields :
+  assert property (tok_i.valid |-> {tok_i.vid, tok_i.slot} == $past({ann_i.vid, ann_i.slot}));
+  a_out_ann_ahead :
+  assert property (ann_o.valid |=> tok_o.valid);
+  a_out_ann_behind :
+  assert property (tok_o.valid |-> $past(ann_o.valid));
+  a_out_ann_fields :
+  assert property (tok_o.valid |-> {tok_o.vid, tok_o.slot} == $past({ann_o.vid, ann_o.slot}));
+
+  // latched slice held over the burst and equal to the slot's table
+  a_slice_stable :
+  assert property (in_next |-> $stable(terms_q));
+  a_slice_matches :
+  assert property (node_i.valid && !burst_err |-> terms_q == terms_tok);
 
   // input stream
   a_tok_first :
@@ -230,7 +268,7 @@ module nks_cancel
   // symbol in range, zero on a pass-through row
   a_sym_range :
   assert property (node_i.valid && node_i.live |->
-      (terms.active ? sym[0] && int'(mag) < (1 << terms.mod) : sym == '0));
+      (terms_q.active ? sym[0] && int'(mag) < (1 << terms_q.mod) : sym == '0));
 
   // output stream
   a_out_tok_first :

@@ -7,12 +7,14 @@ module nks_expand
     parameter type tok_t = nks_tok_t,
     parameter type tab_t = nks_row_tab_t,
     parameter type slot_t = nks_slot_t,
-    parameter type kids_t = nks_kids_t
+    parameter type kids_t = nks_kids_t,
+    parameter type ann_t = nks_ann_t
 ) (
     input  logic  clk,
     input  logic  rst_n,
     input  node_t node_i,
     input  tok_t  tok_i,
+    input  ann_t  ann_i,
     input  tab_t  tab_i [SLOTS],
     input  slot_t slot_i[SLOTS],
     output kids_t kids_o,
@@ -79,23 +81,20 @@ module nks_expand
     return (value[DIFF_W-1] || value >= DIFF_W'(WIDE_SAT)) ? WIDE_SAT : value[WIDE_W-1:0];
   endfunction
 
-  // table slice of the burst
+  // table slice of the burst, latched from the announcement
   grid_t grid_in;
   grid_t grid_q;
-  grid_t grid;
 
   always_comb begin
-    grid_in.active = tab_i[tok_i.slot].active;
-    grid_in.mod = tab_i[tok_i.slot].mod;
-    for (int t = 0; t < NUM_ODD; t++) grid_in.point[t] = tab_i[tok_i.slot].mult[2*t];
-    grid_in.step = tab_i[tok_i.slot].step;
+    grid_in.active = tab_i[ann_i.slot].active;
+    grid_in.mod = tab_i[ann_i.slot].mod;
+    for (int t = 0; t < NUM_ODD; t++) grid_in.point[t] = tab_i[ann_i.slot].mult[2*t];
+    grid_in.step = tab_i[ann_i.slot].step;
   end
 
   always_ff @(posedge clk) begin
-    if (tok_i.valid) grid_q <= grid_in;
+    if (ann_i.valid) grid_q <= grid_in;
   end
-
-  assign grid = tok_i.valid ? grid_in : grid_q;
 
   // stage 1, slicer
   logic signed [E_W-1:0] b;
@@ -129,12 +128,12 @@ module nks_expand
   // points are r * (2t - 15), so offset falls as t rises
   always_comb begin
     for (int t = 0; t < POINTS; t++) begin
-      if (t >= NUM_ODD) offset[t] = b - $signed(E_W'(grid.point[t-NUM_ODD]));
-      else offset[t] = b + $signed(E_W'(grid.point[NUM_ODD-1-t]));
+      if (t >= NUM_ODD) offset[t] = b - $signed(E_W'(grid_q.point[t-NUM_ODD]));
+      else offset[t] = b + $signed(E_W'(grid_q.point[NUM_ODD-1-t]));
       below[t] = !offset[t][E_W-1];
       fits[t]  = &offset[t][E_W-1:HEAD_W-1] || !(|offset[t][E_W-1:HEAD_W-1]);
-      if (t >= NUM_ODD) in_range[t] = (t - NUM_ODD) < (1 << (grid.mod - 1'b1));
-      else in_range[t] = (NUM_ODD - 1 - t) < (1 << (grid.mod - 1'b1));
+      if (t >= NUM_ODD) in_range[t] = (t - NUM_ODD) < (1 << (grid_q.mod - 1'b1));
+      else in_range[t] = (NUM_ODD - 1 - t) < (1 << (grid_q.mod - 1'b1));
     end
   end
 
@@ -170,10 +169,10 @@ module nks_expand
     end
   end
 
-  assign max_sym = grid.active ? sym_t'((1 << grid.mod) - 1) : '0;
+  assign max_sym = grid_q.active ? sym_t'((1 << grid_q.mod) - 1) : '0;
 
   always_comb begin
-    head_d.pass = !grid.active;
+    head_d.pass = !grid_q.active;
     head_d.lo_any = lo_any;
     head_d.hi_any = hi_any;
     head_d.distant = distant;
@@ -181,7 +180,7 @@ module nks_expand
     head_d.sym_hi = sym_hi;
     head_d.operand_a = lo_any ? offset_lo : offset_hi;
     head_d.operand_b = hi_any ? (lo_any ? offset_hi : offset_hi_next) : offset_lo_next;
-    head_d.step = grid.step;
+    head_d.step = grid_q.step;
     head_d.max_sym = max_sym;
   end
 
@@ -344,6 +343,9 @@ module nks_expand
 
   logic in_context;
   logic in_next;
+  logic [SLOT_W-1:0] burst_slot;
+  logic burst_err;
+  grid_t grid_tok;
   logic out_next;
   logic [RANK_W-1:0] in_rank_prev;
   logic [RANK_W-1:0] out_rank_prev;
@@ -353,6 +355,8 @@ module nks_expand
   mult_t [LAT_EXPAND-1:0] diag_q;
 
   assign in_context = tok_i.valid && !tok_i.err;
+  assign burst_slot = tok_i.valid ? tok_i.slot : tok_q.slot;
+  assign burst_err = tok_i.valid ? tok_i.err : tok_q.err;
   assign in_next = node_i.valid && !node_i.first;
   assign out_next = kids_o.node.valid && !kids_o.node.first;
   assign in_rank_prev = node_i.rank - 1'b1;
@@ -363,7 +367,7 @@ module nks_expand
 
   // diagonal of each slot, for the reference sums below
   always_ff @(posedge clk) begin
-    diag_q <= {diag_q[LAT_EXPAND-2:0], grid.point[0]};
+    diag_q <= {diag_q[LAT_EXPAND-2:0], grid_q.point[0]};
   end
 
   // exact side sums from the spec's formula, in 64-bit arithmetic
@@ -400,18 +404,40 @@ module nks_expand
   a_slot_rank :
   assert property (in_next |-> in_rank_prev == $past(node_i.rank));
 
+  // slice of the burst's own slot
+  always_comb begin
+    grid_tok.active = tab_i[burst_slot].active;
+    grid_tok.mod = tab_i[burst_slot].mod;
+    for (int t = 0; t < NUM_ODD; t++) grid_tok.point[t] = tab_i[burst_slot].mult[2*t];
+    grid_tok.step = tab_i[burst_slot].step;
+  end
+
+  // announcement a cycle ahead of slot 0
+  a_ann_ahead :
+  assert property (ann_i.valid |=> tok_i.valid);
+  a_ann_behind :
+  assert property (tok_i.valid |-> $past(ann_i.valid));
+  a_ann_fields :
+  assert property (tok_i.valid |-> {tok_i.vid, tok_i.slot} == $past({ann_i.vid, ann_i.slot}));
+
+  // latched slice held over the burst and equal to the slot's table
+  a_slice_stable :
+  assert property (in_next |-> $stable(grid_q));
+  a_slice_matches :
+  assert property (node_i.valid && !burst_err |-> grid_q == grid_tok);
+
   // table slice against the slot
   a_row_active :
-  assert property (in_context |-> grid_in.active == (ROW < 2 * int'(slot_i[tok_i.slot].layers)));
+  assert property (in_context |-> grid_q.active == (ROW < 2 * int'(slot_i[tok_i.slot].layers)));
   a_row_mod :
-  assert property (in_context && grid_in.active |-> grid_in.mod == slot_i[tok_i.slot].mods[ROW/2]);
+  assert property (in_context && grid_q.active |-> grid_q.mod == slot_i[tok_i.slot].mods[ROW/2]);
   a_mod_range :
-  assert property (in_context && grid_in.active |-> grid_in.mod >= 1 && grid_in.mod <= 4);
+  assert property (in_context && grid_q.active |-> grid_q.mod >= 1 && grid_q.mod <= 4);
   a_diag_min :
-  assert property (in_context && grid_in.active |-> grid_in.point[0] >= MULT_W'(DIAG_MIN));
+  assert property (in_context && grid_q.active |-> grid_q.point[0] >= MULT_W'(DIAG_MIN));
   a_step_exact :
-  assert property (in_context && grid_in.active |->
-      longint'(grid_in.step) == 8 * longint'(grid_in.point[0]) * longint'(grid_in.point[0]));
+  assert property (in_context && grid_q.active |->
+      longint'(grid_q.step) == 8 * longint'(grid_q.point[0]) * longint'(grid_q.point[0]));
 
   // output stream
   a_out_tok_first :

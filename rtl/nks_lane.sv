@@ -4,7 +4,8 @@ module nks_lane #(
     parameter type tok_t = nks_pkg::nks_tok_t,
     parameter type kids_t = nks_pkg::nks_kids_t,
     parameter type slot_t = nks_pkg::nks_slot_t,
-    parameter type tab_t = nks_pkg::nks_row_tab_t
+    parameter type tab_t = nks_pkg::nks_row_tab_t,
+    parameter type ann_t = nks_pkg::nks_ann_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -12,9 +13,11 @@ module nks_lane #(
     input tab_t tab_i[nks_pkg::SLOTS][nks_pkg::MAX_LEVELS],
     input node_t root_i,
     input tok_t root_tok_i,
+    input ann_t root_ann_i,
     input tok_t babai_tok_i,
     output node_t node_o,
-    output tok_t tok_o
+    output tok_t tok_o,
+    output ann_t ann_o
 );
 
   localparam int LEVELS = int'(CFG.levels);
@@ -22,9 +25,11 @@ module nks_lane #(
 
   node_t level_node[LEVELS];
   tok_t  level_tok [LEVELS];
+  ann_t  level_ann [LEVELS];
 
   assign level_node[0] = root_i;
   assign level_tok[0]  = root_tok_i;
+  assign level_ann[0]  = root_ann_i;
 
 `ifndef SYNTHESIS
   // vector entries by vid, for the exactness check at every level
@@ -46,6 +51,7 @@ module nks_lane #(
     tok_t merge_tok_in;
     node_t survivor;
     tok_t survivor_tok;
+    ann_t survivor_ann;
 
     for (genvar slot = 0; slot < nks_pkg::SLOTS; slot++) begin : g_slot
       assign row_tab[slot] = tab_i[slot][ROW];
@@ -61,12 +67,14 @@ module nks_lane #(
         .tok_t(tok_t),
         .tab_t(tab_t),
         .slot_t(slot_t),
-        .kids_t(kids_t)
+        .kids_t(kids_t),
+        .ann_t(ann_t)
     ) u_expand (
         .clk(clk),
         .rst_n(rst_n),
         .node_i(parent),
         .tok_i(parent_tok),
+        .ann_i(level_ann[level-1]),
         .tab_i(row_tab),
         .slot_i(slot_i),
         .kids_o(kids),
@@ -86,14 +94,16 @@ module nks_lane #(
         .FILL(level == 1 ? 1 : K_MAX),
         .kids_t(kids_t),
         .node_t(node_t),
-        .tok_t(tok_t)
+        .tok_t(tok_t),
+        .ann_t(ann_t)
     ) u_merge (
         .clk(clk),
         .rst_n(rst_n),
         .kids_i(kids),
         .tok_i(merge_tok_in),
         .node_o(survivor),
-        .tok_o(survivor_tok)
+        .tok_o(survivor_tok),
+        .ann_o(survivor_ann)
     );
 
     if (level < LEVELS) begin : g_cancel
@@ -117,20 +127,24 @@ module nks_lane #(
           .ROW(ROW),
           .node_t(node_t),
           .tok_t(tok_t),
-          .tab_t(tab_t)
+          .tab_t(tab_t),
+          .ann_t(ann_t)
       ) u_cancel (
           .clk(clk),
           .rst_n(rst_n),
           .node_i(survivor),
           .tok_i(survivor_tok),
+          .ann_i(survivor_ann),
           .tab_i(row_tab),
           .entry_i(entry),
           .node_o(level_node[level]),
-          .tok_o(level_tok[level])
+          .tok_o(level_tok[level]),
+          .ann_o(level_ann[level])
       );
     end else begin : g_last
       assign node_o = survivor;
       assign tok_o  = survivor_tok;
+      assign ann_o  = survivor_ann;
     end
 
 `ifndef SYNTHESIS

@@ -5,13 +5,15 @@ module nks_llr
     parameter type node_t = nks_node_t,
     parameter type tok_t = nks_tok_t,
     parameter type slot_t = nks_slot_t,
-    parameter type beat_t = nks_beat_t
+    parameter type beat_t = nks_beat_t,
+    parameter type ann_t = nks_ann_t
 ) (
     input logic clk,
     input logic rst_n,
 
     input node_t node_i[CFG.engines],
     input tok_t tok_i[CFG.engines],
+    input ann_t ann_i[CFG.engines],
     input slot_t slot_i[SLOTS],
 
     output beat_t beat_o
@@ -38,12 +40,14 @@ module nks_llr
         .CFG(CFG),
         .node_t(node_t),
         .tok_t(tok_t),
-        .slot_t(slot_t)
+        .slot_t(slot_t),
+        .ann_t(ann_t)
     ) u_capture (
         .clk(clk),
         .rst_n(rst_n),
         .node_i(node_i[lane]),
         .tok_i(tok_i[lane]),
+        .ann_i(ann_i[lane]),
         .slot_i(slot_i),
         .done_o(lane_done[lane]),
         .tok_o(lane_tok[lane]),

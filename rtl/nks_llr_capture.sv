@@ -4,13 +4,15 @@ module nks_llr_capture
     parameter nks_cfg_t CFG = NKS_CFG,
     parameter type node_t = nks_node_t,
     parameter type tok_t = nks_tok_t,
-    parameter type slot_t = nks_slot_t
+    parameter type slot_t = nks_slot_t,
+    parameter type ann_t = nks_ann_t
 ) (
     input logic clk,
     input logic rst_n,
 
     input node_t node_i,
     input tok_t  tok_i,
+    input ann_t  ann_i,
     input slot_t slot_i[SLOTS],
 
     output logic done_o,
@@ -83,23 +85,26 @@ module nks_llr_capture
     end
   endfunction
 
-  slot_t slot;
+  slot_t slot_q;
   logic  start;
   logic  later;
   logic  last;
   mods_t mods;
-  mods_t mods_q;
   bits_t node_bits;
   bits_t babai_bits;
   bits_t start_hard;
   bits_t first_seen;
   logic  babai_wins;
 
-  assign slot = slot_i[tok_i.slot];
+  // context fields of the burst, latched from the announcement
+  always_ff @(posedge clk) begin
+    if (ann_i.valid) slot_q <= slot_i[ann_i.slot];
+  end
+
   assign start = node_i.valid && node_i.first;
   assign later = node_i.valid && !node_i.first && node_i.live;
   assign last = node_i.valid && node_i.rank == LAST_RANK;
-  assign mods = start ? slot.mods : mods_q;
+  assign mods = slot_q.mods;
   assign node_bits = path_bits(node_i.sym, mods);
   assign babai_bits = path_bits(tok_i.babai, mods);
 
@@ -126,15 +131,14 @@ module nks_llr_capture
   always_ff @(posedge clk) begin
     if (start) begin
       tok_o <= tok_i;
-      mods_q <= slot.mods;
       list_live_o <= node_i.live;
       hard_metric_o <= babai_wins ? tok_i.c : node_i.metric;
       hard_o <= start_hard;
-      used_o <= used_bits(slot.layers, slot.mods);
+      used_o <= used_bits(slot_q.layers, slot_q.mods);
       babai_other_o <= babai_wins ? '0 : babai_bits ^ node_bits;
-      nvr_o <= slot.nvr;
-      clip_o <= slot.clip;
-      shift_o <= slot.llr_shift;
+      nvr_o <= slot_q.nvr;
+      clip_o <= slot_q.clip;
+      shift_o <= slot_q.llr_shift;
     end
 
     for (int p = 0; p < LLR_COUNT; p++) begin
@@ -146,7 +150,7 @@ module nks_llr_capture
 
   // fields not needed here, tied off for lint
   logic unused_fields;
-  assign unused_fields = ^{node_i.s, slot.poisoned, slot.tag, slot.k, slot.prune};
+  assign unused_fields = ^{node_i.s, slot_q.poisoned, slot_q.tag, slot_q.k, slot_q.prune};
 
 `ifndef SYNTHESIS
 
@@ -168,6 +172,30 @@ module nks_llr_capture
       last_live <= node_i.live;
     end
   end
+
+  // announcement a cycle ahead of slot 0
+  announcement_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) ann_i.valid |=> tok_i.valid);
+
+  ann_t ann_last;
+
+  always_ff @(posedge clk) ann_last <= ann_i;
+
+  announcement_behind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tok_i.valid |-> ann_last.valid && tok_i.vid == ann_last.vid && tok_i.slot == ann_last.slot);
+
+  // latched fields held over the burst and equal to the slot's own
+  slot_fields_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) in_burst |-> $stable(slot_q));
+
+  slot_fields_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    start && !tok_i.err |-> slot_q == slot_i[tok_i.slot]);
+
+  slot_fields_match_in_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_burst && !tok_o.err |-> slot_q == slot_i[tok_o.slot]);
 
   token_with_first_slot :
   assert property (@(posedge clk) disable iff (!rst_n)

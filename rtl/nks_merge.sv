@@ -4,14 +4,16 @@ module nks_merge #(
     parameter int FILL = CFG.k_max,
     parameter type kids_t = nks_pkg::nks_kids_t,
     parameter type node_t = nks_pkg::nks_node_t,
-    parameter type tok_t = nks_pkg::nks_tok_t
+    parameter type tok_t = nks_pkg::nks_tok_t,
+    parameter type ann_t = nks_pkg::nks_ann_t
 ) (
     input  logic  clk,
     input  logic  rst_n,
     input  kids_t kids_i,
     input  tok_t  tok_i,
     output node_t node_o,
-    output tok_t  tok_o
+    output tok_t  tok_o,
+    output ann_t  ann_o
 );
 
   import nks_pkg::*;
@@ -116,6 +118,19 @@ module nks_merge #(
     tok_o.valid = out_first_q;
   end
 
+  // A bank's first retire cycle is one cycle ahead of the output register,
+  // so the survivor burst is announced straight from the bank's token.
+  always_comb begin
+    ann_o = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      if (bank_tok_out[b].valid) begin
+        ann_o.valid = 1'b1;
+        ann_o.vid   = bank_tok_out[b].vid;
+        ann_o.slot  = bank_tok_out[b].slot;
+      end
+    end
+  end
+
 `ifndef SYNTHESIS
   a_one_retire :
   assert property (@(posedge clk) disable iff (!rst_n) !(&bank_retire))
@@ -135,6 +150,19 @@ module nks_merge #(
       node_o.live
   ) |-> !node_o.live)
   else $error("survivor after an empty slot");
+
+  a_ann_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) ann_o.valid |=> tok_o.valid)
+  else $error("announcement without its token");
+
+  ann_t ann_last;
+
+  always_ff @(posedge clk) ann_last <= ann_o;
+
+  a_ann_behind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tok_o.valid |-> ann_last.valid && tok_o.vid == ann_last.vid && tok_o.slot == ann_last.slot)
+  else $error("token without its announcement");
 
   a_sorted_out :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -6,7 +6,8 @@ module nks_top #(
     parameter type kids_t = nks_pkg::nks_kids_t,
     parameter type slot_t = nks_pkg::nks_slot_t,
     parameter type tab_t = nks_pkg::nks_row_tab_t,
-    parameter type beat_t = nks_pkg::nks_beat_t
+    parameter type beat_t = nks_pkg::nks_beat_t,
+    parameter type ann_t = nks_pkg::nks_ann_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -55,10 +56,12 @@ module nks_top #(
 
   node_t root;
   tok_t root_tok;
+  ann_t root_ann;
   tok_t babai_tok;
 
   node_t lane_node[ENGINES];
   tok_t lane_tok[ENGINES];
+  ann_t lane_ann[ENGINES];
 
   beat_t beat;
 
@@ -106,7 +109,8 @@ module nks_top #(
       .slot_t(slot_t),
       .tab_t(tab_t),
       .node_t(node_t),
-      .tok_t(tok_t)
+      .tok_t(tok_t),
+      .ann_t(ann_t)
   ) u_babai (
       .clk(clk),
       .rst_n(rst_n),
@@ -115,6 +119,7 @@ module nks_top #(
       .tab_i(tab),
       .root_o(root),
       .root_tok_o(root_tok),
+      .root_ann_o(root_ann),
       .tok_o(babai_tok)
   );
 
@@ -123,12 +128,15 @@ module nks_top #(
     localparam logic [LANE_W-1:0] LANE_ID = LANE_W'(lane);
 
     logic  root_here;
+    logic  ann_here;
     logic  babai_here;
     node_t lane_root;
     tok_t  lane_root_tok;
+    ann_t  lane_root_ann;
     tok_t  lane_babai_tok;
 
     assign root_here  = root_tok.vid[LANE_W-1:0] == LANE_ID;
+    assign ann_here   = root_ann.vid[LANE_W-1:0] == LANE_ID;
     assign babai_here = babai_tok.vid[LANE_W-1:0] == LANE_ID;
 
     always_comb begin
@@ -137,6 +145,8 @@ module nks_top #(
       lane_root.first = root.first && root_here;
       lane_root_tok = root_tok;
       lane_root_tok.valid = root_tok.valid && root_here;
+      lane_root_ann = root_ann;
+      lane_root_ann.valid = root_ann.valid && ann_here;
       lane_babai_tok = babai_tok;
       lane_babai_tok.valid = babai_tok.valid && babai_here;
     end
@@ -147,7 +157,8 @@ module nks_top #(
         .tok_t(tok_t),
         .kids_t(kids_t),
         .slot_t(slot_t),
-        .tab_t(tab_t)
+        .tab_t(tab_t),
+        .ann_t(ann_t)
     ) u_lane (
         .clk(clk),
         .rst_n(rst_n),
@@ -155,9 +166,11 @@ module nks_top #(
         .tab_i(tab),
         .root_i(lane_root),
         .root_tok_i(lane_root_tok),
+        .root_ann_i(lane_root_ann),
         .babai_tok_i(lane_babai_tok),
         .node_o(lane_node[lane]),
-        .tok_o(lane_tok[lane])
+        .tok_o(lane_tok[lane]),
+        .ann_o(lane_ann[lane])
     );
   end
 
@@ -167,12 +180,14 @@ module nks_top #(
       .node_t(node_t),
       .tok_t(tok_t),
       .slot_t(slot_t),
-      .beat_t(beat_t)
+      .beat_t(beat_t),
+      .ann_t(ann_t)
   ) u_llr (
       .clk(clk),
       .rst_n(rst_n),
       .node_i(lane_node),
       .tok_i(lane_tok),
+      .ann_i(lane_ann),
       .slot_i(slot),
       .beat_o(beat)
   );

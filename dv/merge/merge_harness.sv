@@ -87,7 +87,8 @@ module merge_harness
       .kids_i(kids),
       .tok_i (tok),
       .node_o(node),
-      .tok_o (tok_out)
+      .tok_o (tok_out),
+      .ann_o ()
   );
 
   assign out_valid = node.valid;
