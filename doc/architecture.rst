@@ -80,9 +80,42 @@ raw R entries above the diagonal, the multiples of the sub-diagonal entry by
 every odd symbol, the threshold coefficient, the row's modulation and its
 active flag. All multiples are formed with shifted adds as the beats arrive.
 The tables are flip-flops and stay stable from the cycle a slot is loaded
-until it is freed. Every expand, cancel and Babai stage latches the slice of
-its vector's slot when the vector's first slot arrives, so reads of the ring
-never meet.
+until it is freed.
+
+No table is read on the path of a slot. Every burst is preceded by a slot
+announcement (``nks_ann_t``), which is asserted in the cycle before slot 0 and
+carries the token's vid and slot. Each stage that reads a table latches the
+slice of the announced slot in that cycle and uses only its latched copy for
+the whole burst. The latch belongs to the stage and not to the unit, because
+the stages of one unit can hold different vectors in the same cycle. Expand's
+three stages span the first two cycles of the next burst, and the LLR
+finalizer works for eight cycles against a four-cycle vector window. Expand
+latches in its slicer stage and passes the step and the constellation size on
+with the data, cancel latches in its single stage, and the LLR capture
+latches the context fields that it hands to the finalizer with the vector.
+The merge banks read no table, because K and the thresholds travel in the
+token.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - Announced by
+     - Cycle of the announcement
+   * - root, into level 1
+     - nks_babai
+     - admission cycle, one cycle before the root token
+   * - survivors of a level
+     - nks_merge
+     - first retire cycle of the bank, one cycle before the output register
+   * - parents of the next level
+     - nks_cancel
+     - the survivor announcement delayed by one cycle, as the token is
+
+A vector is admitted only when its slot is loaded. The loader writes no table
+of a slot after the cycle in which it opens the slot, and the slot can admit
+a vector from the next cycle on, so the root announcement reads tables that
+have been complete for at least one cycle.
 
 Metric arithmetic
 -----------------
