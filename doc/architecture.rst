@@ -82,9 +82,9 @@ active flag. All multiples are formed with shifted adds as the beats arrive.
 The tables are flip-flops and stay stable from the cycle a slot is loaded
 until it is freed.
 
-No table is read on the path of a slot. Every burst is preceded by a slot
-announcement (``nks_ann_t``), which is asserted in the cycle before slot 0 and
-carries the token's vid and slot. Each stage that reads a table latches the
+No table is read on the path of a slot. Every burst into expand, cancel and the
+LLR capture is preceded by a slot announcement (``nks_ann_t``), which is
+asserted in the cycle before slot 0 and carries the token's vid and slot. Each stage that reads a table latches the
 slice of the announced slot in that cycle and uses only its latched copy for
 the whole burst. The latch belongs to the stage and not to the unit, because
 the stages of one unit can hold different vectors in the same cycle. Expand's
@@ -113,9 +113,10 @@ token.
      - the survivor announcement delayed by one cycle, as the token is
 
 A vector is admitted only when its slot is loaded. The loader writes no table
-of a slot after the cycle in which it opens the slot, and the slot can admit
-a vector from the next cycle on, so the root announcement reads tables that
-have been complete for at least one cycle.
+of a slot after the cycle in which it opens the slot, and the slot counts as
+loaded from the next cycle. The root announcement follows the admission
+decision by one cycle, so the tables have been complete for at least one
+cycle when it reads them.
 
 Metric arithmetic
 -----------------
