@@ -7,9 +7,9 @@ import sys
 from pathlib import Path
 
 OPEN_KINDS = ("x", "z", "undriven", "full_case", "parallel_case")
-HEADER = "part verdict exit seconds rss_mb compared unproven open_values"
+HEADER = "part verdict exit synth_s check_s rss_mb compared unproven open_values"
 LINE = re.compile(
-    r"^(?P<part>\S+) (?P<verdict>[A-Z_-]+) (?P<exit>-?\d+) (?P<seconds>\d+\.\d) "
+    r"^(?P<part>\S+) (?P<verdict>[A-Z_-]+) (?P<exit>-?\d+) (?P<synth>\d+\.\d|-) (?P<check>\d+\.\d|-) "
     r"(?P<rss>\d+|-) (?P<compared>\d+|-) (?P<unproven>\d+|-) (?P<open>\d+)$"
 )
 TOTAL = re.compile(r"^total (\d+) parts, (\d+) equivalent, (\d+) unproven points, (\d+) s wall$")
@@ -28,25 +28,25 @@ def part_line(part):
     open_values = 0
     if findings.exists():
         open_values = sum(1 for line in findings.read_text().splitlines() if line.split(" ")[0] in OPEN_KINDS)
-    if len(result) != 4 or result[1] != "exit":
-        return f"{module} NO_RESULT -1 0.0 - - - {open_values}"
+    if len(result) != 5 or result[1] != "exit":
+        return f"{module} NO_RESULT -1 - - - - - {open_values}"
     status = int(result[2])
-    seconds = float(result[3])
+    times = f"{float(result[3]):.1f} {float(result[4]):.1f}"
     report = part / "report.json"
     if not report.exists():
-        return f"{module} NO_REPORT {status} {seconds:.1f} - - - {open_values}"
+        return f"{module} NO_REPORT {status} {times} - - - {open_values}"
     data = json.loads(report.read_text())
     verdict = data.get("verdict", "UNKNOWN").replace(" ", "_")
     rss = round(data["resources"]["peak_rss_mb"])
     compared = data["comparison"]["compare_points_compared"]
     unproven = sum(unproven_points(design) for design in data["designs"])
-    return f"{module} {verdict} {status} {seconds:.1f} {rss} {compared} {unproven} {open_values}"
+    return f"{module} {verdict} {status} {times} {rss} {compared} {unproven} {open_values}"
 
 
 def write(work, seconds):
     lines = [part_line(part) for part in sorted(Path(work, "parts").iterdir())]
     passed = sum(1 for line in lines if line.split()[1:3] == ["EQUIVALENT", "0"])
-    unproven = sum(int(field) for field in (line.split()[6] for line in lines) if field.isdigit())
+    unproven = sum(int(field) for field in (line.split()[7] for line in lines) if field.isdigit())
     print(HEADER)
     for line in lines:
         print(line)

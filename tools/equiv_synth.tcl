@@ -1,45 +1,32 @@
-lassign $argv out_dir file_list sdc_file
-set lib_files [lrange $argv 3 end]
-set top nks_top
+lassign $argv out_dir text top boxes_file reset sdc_file
+set lib_files [lrange $argv 6 end]
 
-# file list words, without the macro models
-set defines {}
-set sources {}
-set handle [open $file_list]
-foreach word [split [read $handle]] {
-  if {$word eq ""} {
-    continue
-  }
-  if {[regexp {^\+define\+(.+)$} $word -> names]} {
-    foreach name [split $names +] {
-      if {$name ne ""} {
-        lappend defines -define $name
-      }
-    }
-  } elseif {![string match */models/* $word]} {
-    lappend sources $word
+set handle [open $boxes_file]
+set boxes [split [string trim [read $handle]]]
+close $handle
+set box_options {}
+foreach box $boxes {
+  if {$box ne ""} {
+    lappend box_options -blackbox $box
   }
 }
-close $handle
 
 # read
-# Every module keeps its own ports and nothing crosses a border, so each
-# module of the netlist can be compared with its own text.
+# One module of the elaborated text, with the modules it places as boxes, is
+# built on its own, so that its stages guide the check of this module alone.
 read_liberty {*}$lib_files
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 set_design_rules -same_polarity
-set_reset_inputs rst_n
-set_keep_hierarchy -all -ports
-read_rtl -top $top -modules_apart {*}$defines {*}$sources
+if {$reset ne "-"} {
+  set_reset_inputs $reset
+}
+read_rtl -top $top {*}$box_options $text
 link_design $top
 read_sdc $sdc_file
 
 # build
 set_layout_estimate -figures {aim 0.9}
-set_thread_count 2
+set_thread_count 1
 synthesize -stages $out_dir/stages
-write_verilog $out_dir/$top.v
-write_register_record $out_dir/registers.tsv
+write_verilog $out_dir/netlist.v
 report_design_area > $out_dir/area.rpt
-report_cell_usage > $out_dir/cells.rpt
-report_worst_slack -max > $out_dir/wns.rpt

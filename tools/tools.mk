@@ -33,16 +33,14 @@ pnr_run = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL timeout $(PNR_TIME_LIMIT) make
   SYNTH_NETLIST_FILES=$(abspath $(3)) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(FLOW_JOBS) finish
 pnr_report = python3 tools/pnr_report.py $(1) $(2)
 
-# equivalence of a synthesized netlist with its RTL, module by module
-# The netlist comes from a synthesis that keeps every module with the ports of
-# its text. The limits hold for each module's job.
+# equivalence of RTL and netlist, module by module
+# Each module is synthesized on its own and checked with its own stages. The
+# limits hold for each module's job.
 EQUIV ?= eqcheck
-EQUIV_SYNTH_SCRIPT ?= tools/equiv_synth.tcl
 EQUIV_TIME_LIMIT ?= 1800
 EQUIV_MEMORY_GB ?= 6
 EQUIV_THREADS ?= 2
 EQUIV_JOBS ?= 2
-equiv_synth_run = $(SYNTH) $(EQUIV_SYNTH_SCRIPT) $(1) $(2) $(3) $(4)
 equiv_run = tools/equiv.sh $(1) $(2) $(3) $(EQUIV_TIME_LIMIT) $(EQUIV_MEMORY_GB) $(EQUIV_THREADS) $(EQUIV_JOBS) $(4)
 
 # gate-level simulation from unknown values, with the kit's cell models and no timing
