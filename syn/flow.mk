@@ -46,19 +46,9 @@ $(addprefix pnr-,$(FLOW_BUILDS)): pnr-%: $(BUILD)/synth-%/nks_top.v syn/config.m
 	$(call pnr_report,$(BUILD)/pnr-$*,$*) | tee $(BUILD)/pnr-$*/summary.txt
 
 # equivalence of RTL and netlist, module by module, the output buffer macro compared at its pins
-define flow_equiv_rules
-$(BUILD)/eqsynth-$(1)/nks_top.v: rtl/nks_$(1).f $(call flow_rtl,$(1)) $(FLOW_SDC) $(EQUIV_SYNTH_SCRIPT)
-	@$$(call need,$(SYNTH))
-	@rm -rf $(BUILD)/eqsynth-$(1)
-	@mkdir -p $(BUILD)/eqsynth-$(1)
-	$$(call equiv_synth_run,$(BUILD)/eqsynth-$(1),rtl/nks_$(1).f,$(FLOW_SDC),$$(SLOW_LIBS) $$(MACRO_LIBS)) \
-	  > $(BUILD)/eqsynth-$(1)/synth.log 2>&1 || { tail -n 20 $(BUILD)/eqsynth-$(1)/synth.log; rm -f $$@; exit 1; }
-
-eqcheck-$(1): $(BUILD)/eqsynth-$(1)/nks_top.v
-	@$$(call need,$(EQUIV) $(SYNTH) python3)
-	$$(call equiv_run,$(BUILD)/eqcheck-$(1),$(BUILD)/eqsynth-$(1),rtl/nks_$(1).f,$$(SLOW_LIBS) $$(MACRO_LIBS))
-endef
-$(foreach build,$(FLOW_BUILDS),$(eval $(call flow_equiv_rules,$(build))))
+$(addprefix eqcheck-,$(FLOW_BUILDS)): eqcheck-%: rtl/nks_%.f $(FLOW_SDC)
+	@$(call need,$(EQUIV) $(SYNTH) python3)
+	$(call equiv_run,$(BUILD)/eqcheck-$*,$<,$(FLOW_SDC),$(SLOW_LIBS) $(MACRO_LIBS))
 
 # small-build netlist from unknown state, reset values and a traffic test against the model
 GLS_BUILD = $(BUILD)/gls
