@@ -119,8 +119,9 @@ while read -r module; do
     END { print found ? "rst_n" : "-" }' "$work/elab.sv" > "$work/resets/$module"
 done < "$work/modules.txt"
 
+# a part that stops without its result shows as NO_RESULT in the summary
 start=$(date +%s)
-xargs -P "$jobs" -I '{}' "$0" part "$work" '{}' "$limit" "$memory" "$threads" < "$work/modules.txt"
+xargs -P "$jobs" -I '{}' "$0" part "$work" '{}' "$limit" "$memory" "$threads" < "$work/modules.txt" || true
 seconds=$(($(date +%s) - start))
 
 # the build's netlist, one synthesized module after another
