@@ -51,10 +51,10 @@ $(addprefix pnr-,$(FLOW_BUILDS)): pnr-%: $(or $(PNR_NETLIST),$(BUILD)/synth-%/nk
 	[ $$status -eq 0 ] || tail -n 30 $(BUILD)/pnr-$*/flow.log
 	$(call pnr_report,$(BUILD)/pnr-$*,$*) | tee $(BUILD)/pnr-$*/summary.txt
 
-# equivalence of RTL and netlist, the output buffer macro compared at its pins
-$(addprefix eqcheck-,$(FLOW_BUILDS)): eqcheck-%: $(BUILD)/synth-%/nks_top.v
-	@$(call need,$(EQUIV))
-	$(call equiv_run,$(BUILD)/eqcheck-$*,$(BUILD)/synth-$*,$(SLOW_LIBS) $(MACRO_LIBS))
+# equivalence of RTL and netlist, module by module, the output buffer macro compared at its pins
+$(addprefix eqcheck-,$(FLOW_BUILDS)): eqcheck-%: rtl/nks_%.f $(FLOW_SDC)
+	@$(call need,$(EQUIV) $(SYNTH) python3)
+	$(call equiv_run,$(BUILD)/eqcheck-$*,$<,$(FLOW_SDC),$(SLOW_LIBS) $(MACRO_LIBS))
 
 # small-build netlist from unknown state: two resets, register accesses and traffic with faults against the model
 GLS_BUILD = $(BUILD)/gls

@@ -32,11 +32,15 @@ pnr_run = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile 
   SYNTH_NETLIST_FILES=$(abspath $(3)) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(FLOW_JOBS) finish
 pnr_report = python3 tools/pnr_report.py $(1) $(2)
 
-# equivalence of a synthesized netlist with its RTL
+# equivalence of RTL and netlist, module by module
+# Each module is synthesized on its own and checked with its own stages. The
+# limits hold for each module's job.
 EQUIV ?= eqcheck
-EQUIV_TIME_LIMIT ?= 3600
-EQUIV_MEMORY_GB ?= 8
-equiv_run = tools/equiv.sh $(1) $(2) $(EQUIV_TIME_LIMIT) $(EQUIV_MEMORY_GB) $(FLOW_JOBS) $(3)
+EQUIV_TIME_LIMIT ?= 1800
+EQUIV_MEMORY_GB ?= 6
+EQUIV_THREADS ?= 2
+EQUIV_JOBS ?= 2
+equiv_run = tools/equiv.sh $(1) $(2) $(3) $(EQUIV_TIME_LIMIT) $(EQUIV_MEMORY_GB) $(EQUIV_THREADS) $(EQUIV_JOBS) $(4)
 
 # gate-level simulation from unknown values, with the kit's cell models and no timing
 GLS_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
