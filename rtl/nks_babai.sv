@@ -43,11 +43,16 @@ module nks_babai
     logic last;
   } meta_t;
 
+  // Rows that still take terms are kept as a sum and a carry, so that no carry chain
+  // follows the one-hot select of a term. The candidate adders of the row above resolve them.
   typedef struct packed {
     meta_t meta;
     sval_t [LEVELS-1:0] cancelled;
+    sval_t [LEVELS-1:0] carry;
     sym_t [LEVELS-1:0] sym;
     logic [POINTS-1:0] hot;
+    sval_t skip;
+    logic skip_fix;
     metric_t [LEVELS-1:0] distance;
     err_t e;
     err_t e_last;
@@ -58,13 +63,19 @@ module nks_babai
   typedef struct packed {
     sval_t sum;
     sval_t carry;
-    logic  fix;
   } partial_t;
 
   function automatic logic [1:0][CSA_W-1:0] csa(csa_t a, csa_t b, csa_t c, logic fix);
     logic [CSA_W-2:0] majority;
     majority = (CSA_W - 1)'((a & b) | (a & c) | (b & c));
     return {majority, fix, a ^ b ^ c};
+  endfunction
+
+  function automatic partial_t csa_value(sval_t a, sval_t b, sval_t c, logic fix);
+    partial_t result;
+    result.sum   = a ^ b ^ c;
+    result.carry = {(S_W - 1)'((a & b) | (a & c) | (b & c)), fix};
+    return result;
   endfunction
 
   // shifted copies of r that make -r * (2p - 15), each negated copy marked
@@ -99,14 +110,13 @@ module nks_babai
     return {sval_t'(minus), term};
   endfunction
 
-  // value - r * s for the one-hot symbol s, left as a carry-save pair
-  function automatic partial_t subtract_product(sval_t value, rval_t r, logic [POINTS-1:0] hot);
+  // value - r * s for the one-hot symbol s, with value and result as carry-save pairs
+  function automatic partial_t subtract_product(partial_t value, rval_t r, logic [POINTS-1:0] hot);
     sval_t base;
     logic [2:0][S_W-1:0] term;
     logic [2:0] negate;
-    logic [1:0][CSA_W-1:0] first;
-    logic [1:0][CSA_W-1:0] second;
-    partial_t result;
+    partial_t first;
+    partial_t second;
 
     base   = sval_t'(r);
     term   = '0;
@@ -120,38 +130,10 @@ module nks_babai
       end
     end
 
-    // a negated term is its complement plus one, and each +1 rides in a free carry bit
-    first = csa(csa_t'(sval_t'(term[0])), csa_t'(sval_t'(term[1])), csa_t'(value), negate[0]);
-    second = csa(first[0], first[1], csa_t'(sval_t'(term[2])), negate[1]);
-    result.sum = sval_t'(second[0]);
-    result.carry = sval_t'(second[1]);
-    result.fix = negate[2];
-    return result;
-  endfunction
-
-  // value - r * s for the one-hot symbol s, from the odd multiples of r
-  function automatic partial_t subtract_multiple(sval_t value, sub_t [NUM_ODD-1:0] multiple,
-                                                 logic [POINTS-1:0] hot);
-    sub_t chosen;
-    sval_t wide;
-    logic negate;
-    partial_t result;
-    chosen = '0;
-    for (int p = 0; p < POINTS; p++) begin
-      int t;
-      t = p > CENTRE ? p - NUM_ODD : CENTRE - p;
-      if (hot[p]) chosen |= multiple[t];
-    end
-    negate = |hot[POINTS-1:NUM_ODD];
-    wide = {{(S_W - SUB_W) {chosen[SUB_W-1]}}, chosen};
-    result.sum = value;
-    result.carry = negate ? ~wide : wide;
-    result.fix = negate;
-    return result;
-  endfunction
-
-  function automatic sval_t resolve(partial_t value);
-    return value.sum + value.carry + sval_t'(value.fix);
+    // a negated term is its complement plus one, and each one rides in a free carry bit
+    first  = csa_value(value.sum, value.carry, term[0], negate[0]);
+    second = csa_value(first.sum, first.carry, term[1], negate[1]);
+    return csa_value(second.sum, second.carry, term[2], negate[2]);
   endfunction
 
   // floor(e^2 / 64), where any |e| of 2^15 or more saturates
@@ -327,9 +309,10 @@ module nks_babai
   sym_t row_sym[LEVELS];
   logic [POINTS-1:0] row_hot[LEVELS];
   sval_t row_next[LEVELS];
+  sval_t row_skip_term[LEVELS];
+  logic row_skip_fix[LEVELS];
   err_t row_e[LEVELS];
   rval_t [MAX_LEVELS-1:0] row_col[LEVELS];
-  sub_t [NUM_ODD-1:0] row_skip[LEVELS];
   partial_t fold[LEVELS];
 
   for (genvar j = 0; j < LEVELS; j++) begin : g_row
@@ -337,16 +320,16 @@ module nks_babai
     localparam int DECIDE = LEVELS - j;
     localparam int LATE = j > 0 ? DECIDE + 1 : DECIDE;
 
-    // the row above was decided last cycle, so its term is folded in here
+    // the row above was decided last cycle, and its term for this row's next row was
+    // selected then, so the fold is one carry-save step from registers
     if (j == 0) begin : g_fold_none
       assign fold[j] = '0;
-    end else if (j == LEVELS - 1) begin : g_fold_top
-      assign fold[j] = '{sum: stage[DECIDE].cancelled[j-1], carry: '0, fix: 1'b0};
     end else begin : g_fold
-      // The multiples are formed when the row above loads its table, so the
-      // fold in the decision loop is a select and no shifted adds.
-      assign fold[j] = subtract_multiple(
-          stage[DECIDE].cancelled[j-1], row_skip[j+1], stage[DECIDE].hot
+      assign fold[j] = csa_value(
+          stage[DECIDE].cancelled[j-1],
+          stage[DECIDE].carry[j-1],
+          stage[DECIDE].skip,
+          stage[DECIDE].skip_fix
       );
     end
 
@@ -364,15 +347,15 @@ module nks_babai
         .b_i(stage[DECIDE].cancelled[j]),
         .fold_sum_i(fold[j].sum),
         .fold_carry_i(fold[j].carry),
-        .fold_fix_i(fold[j].fix),
         .sym_o(row_sym[j]),
         .hot_o(row_hot[j]),
         .next_o(row_next[j]),
+        .skip_term_o(row_skip_term[j]),
+        .skip_fix_o(row_skip_fix[j]),
         .late_b_i(stage[LATE].cancelled[j]),
         .late_sym_i(stage[LATE].sym[j]),
         .e_o(row_e[j]),
-        .col_o(row_col[j]),
-        .skip_o(row_skip[j])
+        .col_o(row_col[j])
     );
   end
 
@@ -400,13 +383,21 @@ module nks_babai
       if (HAS_DECIDE) begin
         stage_d[c].sym[DECIDE_ROW] = row_sym[DECIDE_ROW];
         stage_d[c].hot = row_hot[DECIDE_ROW];
+        stage_d[c].skip = row_skip_term[DECIDE_ROW];
+        stage_d[c].skip_fix = row_skip_fix[DECIDE_ROW];
       end
-      if (HAS_NEXT) stage_d[c].cancelled[NEXT_ROW] = row_next[DECIDE_ROW];
+      if (HAS_NEXT) begin
+        stage_d[c].cancelled[NEXT_ROW] = row_next[DECIDE_ROW];
+        stage_d[c].carry[NEXT_ROW] = '0;
+      end
 
       if (HAS_PRIOR) begin
         for (int i = 0; i < PRIOR_ROW - 2; i++) begin
-          stage_d[c].cancelled[i] =
-              resolve(subtract_product(stage[c].cancelled[i], row_col[PRIOR_ROW][i], stage[c].hot));
+          {stage_d[c].cancelled[i], stage_d[c].carry[i]} = subtract_product(
+            '{sum: stage[c].cancelled[i], carry: stage[c].carry[i]},
+            row_col[PRIOR_ROW][i],
+            stage[c].hot
+          );
         end
         stage_d[c].e = row_e[PRIOR_ROW];
       end
@@ -672,6 +663,31 @@ module nks_babai
       a_inc_last_exact :
       assert property (valid[c] |-> stage_d[c].inc_last == increment_model(stage[c].e_last));
     end
+  end
+
+  // next row's value against the decided symbols and the raw entries
+  function automatic longint value_of(sval_t value);
+    return longint'(value);
+  endfunction
+
+  function automatic longint product_of(rval_t r, sym_t symbol);
+    return longint'(r) * longint'(symbol);
+  endfunction
+
+  for (genvar j = 1; j < LEVELS; j++) begin : g_next_check
+    localparam int DECIDE = LEVELS - j;
+    localparam int ABOVE = j < LEVELS - 1 ? j + 1 : j;
+
+    longint expected;
+
+    always_comb begin
+      expected = value_of(stage[DECIDE].cancelled[j-1] + stage[DECIDE].carry[j-1]) -
+          product_of(row_col[j][j-1], row_sym[j]);
+      if (j < LEVELS - 1) expected -= product_of(row_col[ABOVE][j-1], stage[DECIDE].sym[ABOVE]);
+    end
+
+    a_next_exact :
+    assert property (valid[DECIDE] |-> value_of(row_next[j]) == expected);
   end
 
   // partial distances never fall with depth, and the floor never drops below them

@@ -16,16 +16,16 @@ module nks_babai_row
     input sval_t b_i,
     input sval_t fold_sum_i,
     input sval_t fold_carry_i,
-    input logic fold_fix_i,
     output sym_t sym_o,
     output logic [2*NUM_ODD-1:0] hot_o,
     output sval_t next_o,
+    output sval_t skip_term_o,
+    output logic skip_fix_o,
 
     input  sval_t                        late_b_i,
     input  sym_t                         late_sym_i,
     output logic signed [       E_W-1:0] e_o,
-    output rval_t       [MAX_LEVELS-1:0] col_o,
-    output sub_t        [   NUM_ODD-1:0] skip_o
+    output rval_t       [MAX_LEVELS-1:0] col_o
 );
 
   localparam int POINTS = 2 * NUM_ODD;
@@ -42,7 +42,6 @@ module nks_babai_row
     logic [MIDS-1:0] below_top;
     mult_t [MIDS-1:0] mult;
     sub_t [NUM_ODD-1:0] sub;
-    sub_t [NUM_ODD-1:0] skip;
     rval_t [MAX_LEVELS-1:0] col;
   } row_t;
 
@@ -70,6 +69,10 @@ module nks_babai_row
     endcase
   endfunction
 
+  function automatic sval_t widen(sub_t value);
+    return {{(S_W - SUB_W) {value[SUB_W-1]}}, value};
+  endfunction
+
   // table slice, latched the cycle before the decision
   row_t row_d;
   row_t row;
@@ -84,20 +87,15 @@ module nks_babai_row
       row_d.below_top[p] = p < (POINTS / 2) - 1 + int'(half);
     end
     for (int k = 0; k < MIDS; k++) row_d.mult[k] = tab_i.mult[k];
-    row_d.sub  = tab_i.sub;
-    row_d.col  = tab_i.col;
-    row_d.skip = '0;
-    if (ROW >= 2) begin
-      for (int t = 0; t < NUM_ODD; t++) row_d.skip[t] = odd_multiple(tab_i.col[ROW-2], 2 * t + 1);
-    end
+    row_d.sub = tab_i.sub;
+    row_d.col = tab_i.col;
   end
 
   always_ff @(posedge clk) begin
     if (load_i) row <= row_d;
   end
 
-  assign col_o  = row.col;
-  assign skip_o = row.skip;
+  assign col_o = row.col;
 
   // slicer against the exact midpoints r * 2u
   err_t b;
@@ -142,18 +140,15 @@ module nks_babai_row
     sval_t candidate[POINTS];
     sval_t zero;
 
+    // a subtracted multiple is its complement plus one, and the one rides in the carry
     always_comb begin
       for (int p = 0; p < POINTS; p++) begin
         logic [1:0][S_W-1:0] part;
-        if (p > CENTRE) begin
-          part = csa(fold_sum_i, fold_carry_i, ~sval_t'(row.sub[p-NUM_ODD]), fold_fix_i);
-          candidate[p] = part[0] + part[1] + sval_t'(1);
-        end else begin
-          part = csa(fold_sum_i, fold_carry_i, sval_t'(row.sub[CENTRE-p]), fold_fix_i);
-          candidate[p] = part[0] + part[1];
-        end
+        if (p > CENTRE) part = csa(fold_sum_i, fold_carry_i, ~widen(row.sub[p-NUM_ODD]), 1'b1);
+        else part = csa(fold_sum_i, fold_carry_i, widen(row.sub[CENTRE-p]), 1'b0);
+        candidate[p] = part[0] + part[1];
       end
-      zero = fold_sum_i + fold_carry_i + sval_t'(fold_fix_i);
+      zero = fold_sum_i + fold_carry_i;
     end
 
     always_comb begin
@@ -199,7 +194,32 @@ module nks_babai_row
     assign next_o = '0;
 
     logic unused;
-    assign unused = ^{fold_sum_i, fold_carry_i, fold_fix_i, late_b_i, late_sym_i, row.sub};
+    assign unused = ^{fold_sum_i, fold_carry_i, late_b_i, late_sym_i, row.sub};
+  end
+
+  // The term of the row two below is selected here, in the cycle of the decision, so
+  // that the next cycle folds it in from a register and no select precedes its adders.
+  // Its multiples are formed from the latched entry while the slicer compares, which
+  // keeps their adders off the table read.
+  if (ROW >= 2) begin : g_skip
+    sub_t skip[NUM_ODD];
+
+    always_comb begin
+      for (int t = 0; t < NUM_ODD; t++) skip[t] = odd_multiple(row.col[ROW-2], 2 * t + 1);
+    end
+
+    always_comb begin
+      skip_term_o = '0;
+      for (int p = 0; p < POINTS; p++) begin
+        sval_t option;
+        option = p > CENTRE ? ~widen(skip[p-NUM_ODD]) : widen(skip[CENTRE-p]);
+        if (hot[p]) skip_term_o |= option;
+      end
+      skip_fix_o = |hot[POINTS-1:NUM_ODD];
+    end
+  end else begin : g_no_skip
+    assign skip_term_o = '0;
+    assign skip_fix_o  = 1'b0;
   end
 
   logic unused_tab;
