@@ -28,8 +28,9 @@ module nks_llr_final
   localparam int MULTS = BITS_PER_LAYER;
   localparam int GROUPS = LLR_COUNT / MULTS;
   localparam int GROUP_W = $clog2(GROUPS);
-  localparam int HALF_W = METRIC_W / 2;
-  localparam int PART_W = HALF_W + NVR_W;
+  localparam int PARTS = 3;
+  localparam int PIECE_W = METRIC_W / PARTS;
+  localparam int PART_W = PIECE_W + NVR_W;
   localparam int PRODUCT_W = METRIC_W + NVR_W;
   localparam int SCALED_W = PRODUCT_W + 1;
   localparam int QUOTIENT_W = LLR_W + 1;
@@ -64,6 +65,8 @@ module nks_llr_final
   } ctl_t;
 
   // vector registers, held for the four group cycles
+  // The per-bit fields move down one group a cycle, so the select reads fixed positions
+  // and the group counter drives no wide mux.
   meta_t meta_q;
   metric_t babai_metric_q;
   metric_t babai_diff_q;
@@ -117,6 +120,14 @@ module nks_llr_final
       nvr_q <= nvr_i;
       clip_q <= clip_i;
       shift_q <= shift_i;
+    end else if (run_q) begin
+      for (int p = 0; p < LLR_COUNT - MULTS; p++) begin
+        hard_q[p] <= hard_q[p+MULTS];
+        used_q[p] <= used_q[p+MULTS];
+        found_q[p] <= found_q[p+MULTS];
+        other_q[p] <= other_q[p+MULTS];
+        found_metric_q[p] <= found_metric_q[p+MULTS];
+      end
     end
   end
 
@@ -127,7 +138,6 @@ module nks_llr_final
   always_comb begin
     logic babai_counter;
     logic counter_sat;
-    int   p;
     select_ctl = '{
         group: group_q,
         exists: '0,
@@ -140,14 +150,13 @@ module nks_llr_final
         meta: meta_q
     };
     for (int i = 0; i < MULTS; i++) begin
-      p = int'(group_q) * MULTS + i;
-      babai_counter = other_q[p] && (!found_q[p] || babai_metric_q < found_metric_q[p]);
-      select_diff[i] = babai_counter ? babai_diff_q : found_metric_q[p] - hard_metric_q;
-      counter_sat = babai_counter ? babai_metric_q == METRIC_MAX : found_metric_q[p] == METRIC_MAX;
-      select_ctl.exists[i] = found_q[p] || other_q[p];
-      select_ctl.hard[i] = hard_q[p];
-      select_ctl.used[i] = used_q[p];
-      if (used_q[p] && select_ctl.exists[i] && counter_sat) select_ctl.sat = 1'b1;
+      babai_counter = other_q[i] && (!found_q[i] || babai_metric_q < found_metric_q[i]);
+      select_diff[i] = babai_counter ? babai_diff_q : found_metric_q[i] - hard_metric_q;
+      counter_sat = babai_counter ? babai_metric_q == METRIC_MAX : found_metric_q[i] == METRIC_MAX;
+      select_ctl.exists[i] = found_q[i] || other_q[i];
+      select_ctl.hard[i] = hard_q[i];
+      select_ctl.used[i] = used_q[i];
+      if (used_q[i] && select_ctl.exists[i] && counter_sat) select_ctl.sat = 1'b1;
     end
   end
 
@@ -161,8 +170,7 @@ module nks_llr_final
   ctl_t product_ctl;
   ctl_t quotient_ctl;
   metric_t [MULTS-1:0] diff_q;
-  logic [MULTS-1:0][PART_W-1:0] part_low_q;
-  logic [MULTS-1:0][PART_W-1:0] part_high_q;
+  logic [MULTS-1:0][PARTS-1:0][PART_W-1:0] part_q;
   logic [MULTS-1:0][PRODUCT_W-1:0] product_q;
   logic [MULTS-1:0][QUOTIENT_W-1:0] quotient_q;
 
@@ -180,20 +188,22 @@ module nks_llr_final
     end
   end
 
-  // the 24 x 16 products are split in two 12 x 16 halves and summed a cycle later to meet the clock
+  // the 24 x 16 products are split in three 8 x 16 parts and summed a cycle later to meet the clock
   always_ff @(posedge clk) begin
     diff_ctl <= select_ctl;
     diff_q   <= select_diff;
 
     part_ctl <= diff_ctl;
     for (int i = 0; i < MULTS; i++) begin
-      part_low_q[i]  <= diff_q[i][HALF_W-1:0] * diff_ctl.nvr;
-      part_high_q[i] <= diff_q[i][METRIC_W-1:HALF_W] * diff_ctl.nvr;
+      for (int k = 0; k < PARTS; k++) begin
+        part_q[i][k] <= diff_q[i][PIECE_W*k+:PIECE_W] * diff_ctl.nvr;
+      end
     end
 
     product_ctl <= part_ctl;
     for (int i = 0; i < MULTS; i++) begin
-      product_q[i] <= {part_high_q[i], {HALF_W{1'b0}}} + PRODUCT_W'(part_low_q[i]);
+      product_q[i] <= PRODUCT_W'(part_q[i][0]) + (PRODUCT_W'(part_q[i][1]) << PIECE_W)
+          + (PRODUCT_W'(part_q[i][2]) << (2 * PIECE_W));
     end
 
     quotient_ctl <= product_ctl;
@@ -303,6 +313,10 @@ module nks_llr_final
 
   if (GROUPS > PERIOD) begin : g_groups_check
     $error("the finalizer needs one group per cycle of the vector period");
+  end
+
+  if (METRIC_W % PARTS != 0) begin : g_parts_check
+    $error("the metric does not split into %0d equal parts", PARTS);
   end
 
 `endif
