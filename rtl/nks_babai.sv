@@ -313,26 +313,15 @@ module nks_babai
   logic row_skip_fix[LEVELS];
   err_t row_e[LEVELS];
   rval_t [MAX_LEVELS-1:0] row_col[LEVELS];
-  partial_t fold[LEVELS];
 
   for (genvar j = 0; j < LEVELS; j++) begin : g_row
     localparam int LOAD = LEVELS - 1 - j;
     localparam int DECIDE = LEVELS - j;
     localparam int LATE = j > 0 ? DECIDE + 1 : DECIDE;
+    localparam int NEXT = j > 0 ? j - 1 : 0;
 
-    // the row above was decided last cycle, and its term for this row's next row was
-    // selected then, so the fold is one carry-save step from registers
-    if (j == 0) begin : g_fold_none
-      assign fold[j] = '0;
-    end else begin : g_fold
-      assign fold[j] = csa_value(
-          stage[DECIDE].cancelled[j-1],
-          stage[DECIDE].carry[j-1],
-          stage[DECIDE].skip,
-          stage[DECIDE].skip_fix
-      );
-    end
-
+    // The row above was decided last cycle, and its term for the next row was
+    // selected then, so the candidates fold it in from a register.
     nks_babai_row #(
         .CFG  (CFG),
         .ROW  (j),
@@ -345,8 +334,10 @@ module nks_babai
         .tab_i(tab_i[stage[LOAD].meta.slot][j]),
         .decide_i(valid[DECIDE]),
         .b_i(stage[DECIDE].cancelled[j]),
-        .fold_sum_i(fold[j].sum),
-        .fold_carry_i(fold[j].carry),
+        .next_sum_i(stage[DECIDE].cancelled[NEXT]),
+        .next_carry_i(stage[DECIDE].carry[NEXT]),
+        .fold_term_i(stage[DECIDE].skip),
+        .fold_fix_i(stage[DECIDE].skip_fix),
         .sym_o(row_sym[j]),
         .hot_o(row_hot[j]),
         .next_o(row_next[j]),

@@ -14,8 +14,10 @@ module nks_babai_row
 
     input logic decide_i,
     input sval_t b_i,
-    input sval_t fold_sum_i,
-    input sval_t fold_carry_i,
+    input sval_t next_sum_i,
+    input sval_t next_carry_i,
+    input sval_t fold_term_i,
+    input logic fold_fix_i,
     output sym_t sym_o,
     output logic [2*NUM_ODD-1:0] hot_o,
     output sval_t next_o,
@@ -32,6 +34,8 @@ module nks_babai_row
   localparam int MIDS = POINTS - 1;
   localparam int CENTRE = NUM_ODD - 1;
   localparam int MAG_W = SYM_W - 1;
+  localparam int LOW_W = (S_W + 1) / 2;
+  localparam int HIGH_W = S_W - LOW_W;
 
   typedef logic signed [E_W-1:0] err_t;
 
@@ -71,6 +75,19 @@ module nks_babai_row
 
   function automatic sval_t widen(sub_t value);
     return {{(S_W - SUB_W) {value[SUB_W-1]}}, value};
+  endfunction
+
+  // The upper half is added for both carries and chosen by the carry of the lower
+  // half. Synthesis trades slack for area and otherwise builds a full-width ripple
+  // adder here, which misses the clock in the large build.
+  function automatic sval_t split_add(sval_t a, sval_t b);
+    logic [LOW_W:0] low;
+    logic [HIGH_W-1:0] high_plain;
+    logic [HIGH_W-1:0] high_carried;
+    low = {1'b0, a[LOW_W-1:0]} + {1'b0, b[LOW_W-1:0]};
+    high_plain = a[S_W-1:LOW_W] + b[S_W-1:LOW_W];
+    high_carried = a[S_W-1:LOW_W] + b[S_W-1:LOW_W] + HIGH_W'(1);
+    return {low[LOW_W] ? high_carried : high_plain, low[LOW_W-1:0]};
   endfunction
 
   // table slice, latched the cycle before the decision
@@ -140,15 +157,20 @@ module nks_babai_row
     sval_t candidate[POINTS];
     sval_t zero;
 
-    // a subtracted multiple is its complement plus one, and the one rides in the carry
+    // A subtracted multiple is its complement plus one, and the one rides in a carry.
+    // The row's own multiple is added first, so every net that feeds all sixteen
+    // candidates comes straight from a register.
     always_comb begin
+      logic [1:0][S_W-1:0] fold;
       for (int p = 0; p < POINTS; p++) begin
         logic [1:0][S_W-1:0] part;
-        if (p > CENTRE) part = csa(fold_sum_i, fold_carry_i, ~widen(row.sub[p-NUM_ODD]), 1'b1);
-        else part = csa(fold_sum_i, fold_carry_i, widen(row.sub[CENTRE-p]), 1'b0);
-        candidate[p] = part[0] + part[1];
+        if (p > CENTRE) part = csa(next_sum_i, next_carry_i, ~widen(row.sub[p-NUM_ODD]), 1'b1);
+        else part = csa(next_sum_i, next_carry_i, widen(row.sub[CENTRE-p]), 1'b0);
+        part = csa(part[0], part[1], fold_term_i, fold_fix_i);
+        candidate[p] = split_add(part[0], part[1]);
       end
-      zero = fold_sum_i + fold_carry_i;
+      fold = csa(next_sum_i, next_carry_i, fold_term_i, fold_fix_i);
+      zero = split_add(fold[0], fold[1]);
     end
 
     always_comb begin
@@ -194,7 +216,7 @@ module nks_babai_row
     assign next_o = '0;
 
     logic unused;
-    assign unused = ^{fold_sum_i, fold_carry_i, late_b_i, late_sym_i, row.sub};
+    assign unused = ^{next_sum_i, next_carry_i, fold_term_i, fold_fix_i, late_b_i, late_sym_i, row.sub};
   end
 
   // The term of the row two below is selected here, in the cycle of the decision, so
