@@ -102,15 +102,44 @@ module nks_merge_check
     return live ? result : SIDE_DEAD;
   endfunction
 
+  // first two children in zig-zag order, and each side's sums after them
+  small_t lo_later;
+  small_t hi_later;
+  logic lo_more;
+  logic hi_more;
+  logic second_lo;
+  nks_side_t second_side;
+  nks_side_t later_lo;
+  nks_side_t later_hi;
+
   always_comb begin
     side_lo = side(parent_live && lo_any, lo_sym, lo_offset, diag, parent_metric);
     side_hi = side(parent_live && hi_any, hi_sym, hi_offset, diag, parent_metric);
     lo_first = side_lo.live && (!side_hi.live || lo_offset <= hi_offset);
+
+    lo_later = lo_first ? lo_sym - small_t'(2) : lo_sym;
+    hi_later = lo_first ? hi_sym : hi_sym + small_t'(2);
+    lo_more = side_lo.live && lo_later >= -max_sym;
+    hi_more = side_hi.live && hi_later <= max_sym;
+    second_lo = lo_more &&
+        (!hi_more || small_t'(parent_b) - diag * lo_later <= diag * hi_later - small_t'(parent_b));
+    second_side = second_lo ?
+        side(lo_more, lo_later, small_t'(parent_b) - diag * lo_later, diag, parent_metric) :
+        side(hi_more, hi_later, diag * hi_later - small_t'(parent_b), diag, parent_metric);
+    if (second_lo) lo_later = lo_later - small_t'(2);
+    else if (hi_more) hi_later = hi_later + small_t'(2);
+    later_lo = side(side_lo.live && lo_later >= -max_sym, lo_later,
+                    small_t'(parent_b) - diag * lo_later, diag, parent_metric);
+    later_hi = side(side_hi.live && hi_later <= max_sym, hi_later,
+                    diag * hi_later - small_t'(parent_b), diag, parent_metric);
+
     kids = '0;
     kids.key = wide_metric(lo_first ? side_lo.w : side_hi.w);
     kids.key_lo = lo_first;
-    kids.lo = side_lo;
-    kids.hi = side_hi;
+    kids.second = (lo_more || hi_more) ? wide_metric(second_side.w) : METRIC_MAX;
+    kids.second_lo = second_lo;
+    kids.lo = '{live: side_lo.live, sym: side_lo.sym, w: later_lo.w, diff: later_lo.diff};
+    kids.hi = '{live: side_hi.live, sym: side_hi.sym, w: later_hi.w, diff: later_hi.diff};
     kids.step = wide_t'(small_t'(8) * diag * diag);
     kids.max_sym = sym_t'(max_sym);
     kids.node.valid = slot_valid;

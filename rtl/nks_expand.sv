@@ -221,72 +221,129 @@ module nks_expand
     node_q2  <= node_q1;
   end
 
-  // stage 3, side sums, differences and key
+  // stage 3, side sums, first two children and key
+  localparam int THIRD_W = SQR_W + 4;
+
+  typedef logic signed [THIRD_W-1:0] third_t;
+
+  typedef struct packed {
+    logic  live;
+    sym_t  sym;
+    wide_t w;
+  } lead_t;
+
+  function automatic wide_t clamp_third(third_t value);
+    return (value[THIRD_W-1] || value >= THIRD_W'(WIDE_SAT)) ? WIDE_SAT : value[WIDE_W-1:0];
+  endfunction
+
   logic both;
   wide_t parent_wide;
   wide_t w_a;
   wide_t w_b;
-  diff_t step_full;
-  diff_t sq_a;
-  diff_t sq_b;
-  diff_t diff_ab;
   diff_t diff_ba;
-  wide_t clamped_ab;
   wide_t clamped_ba;
-  nks_side_t side_lo;
-  nks_side_t side_hi;
-  nks_side_t side_one;
+  third_t parent_third;
+  third_t step_third;
+  third_t sq_a;
+  third_t sq_b;
+  wide_t third_a;
+  wide_t third_b;
+  wide_t third_diff_a;
+  wide_t third_diff_b;
+  logic a_zero;
+  lead_t side_lo;
+  lead_t side_hi;
   logic lo_first;
+  logic lo_next;
+  logic hi_next;
+  logic second_live;
+  logic second_lo;
+  logic lo_twice;
+  metric_t second;
   kids_t kids_d;
   kids_t kids_q;
 
-  localparam nks_side_t SIDE_DEAD = '{live: 1'b0, sym: '0, w: WIDE_SAT, diff: WIDE_SAT};
+  localparam lead_t LEAD_DEAD = '{live: 1'b0, sym: '0, w: WIDE_SAT};
 
   assign both = square_q.lo_any && square_q.hi_any;
   assign parent_wide = metric_wide(node_q2.metric);
-  assign step_full = DIFF_W'(square_q.step);
-  assign sq_a = DIFF_W'(square_q.sq_a);
-  assign sq_b = DIFF_W'(square_q.sq_b);
 
   assign w_a = wide_add(parent_wide, clamp_square(square_q.sq_a));
   assign w_b = wide_add(parent_wide, clamp_square(square_q.sq_b));
 
-  // The differences are formed at full signed width and clamped only after.
-  // With both sides g = 2r - f, so (f + 2r)^2 - f^2 = f^2 - g^2 + 8r^2.
-  assign diff_ab = sq_a - sq_b + step_full;
-  assign diff_ba = sq_b - sq_a + (both ? step_full : '0);
-  assign clamped_ab = clamp_diff(diff_ab);
+  // With both sides g = 2r - f, so (g + 2r)^2 - g^2 = g^2 - f^2 + 8r^2.
+  assign diff_ba = DIFF_W'(square_q.sq_b) - DIFF_W'(square_q.sq_a) +
+      (both ? DIFF_W'(square_q.step) : '0);
   assign clamped_ba = clamp_diff(diff_ba);
 
-  always_comb begin
-    side_one.live = 1'b1;
-    side_one.sym  = square_q.lo_any ? square_q.sym_lo : square_q.sym_hi;
-    side_one.w    = square_q.distant ? WIDE_SAT : w_a;
-    side_one.diff = square_q.distant ? WIDE_SAT : clamped_ba;
-  end
+  // The sides after the first two children are formed from the two squares in
+  // parallel with the heads, so merge adds nothing on its fill path. With both
+  // sides the next child of each is (f + 2r)^2 = 2f^2 - g^2 + 8r^2 and
+  // (g + 2r)^2 = 2g^2 - f^2 + 8r^2. A lone side's third child is
+  // (e + 4r)^2 = 2(e + 2r)^2 - e^2 + 8r^2, the same sum with a the head.
+  assign parent_third = THIRD_W'(parent_wide);
+  assign step_third = THIRD_W'(square_q.step);
+  assign sq_a = THIRD_W'(square_q.sq_a);
+  assign sq_b = THIRD_W'(square_q.sq_b);
+  assign third_a = clamp_third(parent_third + (sq_a <<< 1) - sq_b + step_third);
+  assign third_b = clamp_third(parent_third + (sq_b <<< 1) - sq_a + step_third);
+  assign third_diff_a = clamp_third(sq_a - sq_b + (step_third <<< 1));
+  assign third_diff_b = clamp_third(sq_b - sq_a + (step_third <<< 1));
+  assign a_zero = square_q.sq_a == '0;
 
   always_comb begin
-    side_lo = SIDE_DEAD;
-    side_hi = SIDE_DEAD;
+    side_lo = LEAD_DEAD;
+    side_hi = LEAD_DEAD;
     if (node_q2.live && square_q.pass) begin
-      side_lo = '{live: 1'b1, sym: '0, w: parent_wide, diff: WIDE_SAT};
+      side_lo = '{live: 1'b1, sym: '0, w: parent_wide};
     end else if (node_q2.live && both) begin
-      side_lo = '{live: 1'b1, sym: square_q.sym_lo, w: w_a, diff: clamped_ab};
-      side_hi = '{live: 1'b1, sym: square_q.sym_hi, w: w_b, diff: clamped_ba};
+      side_lo = '{live: 1'b1, sym: square_q.sym_lo, w: w_a};
+      side_hi = '{live: 1'b1, sym: square_q.sym_hi, w: w_b};
     end else if (node_q2.live && square_q.lo_any) begin
-      side_lo = side_one;
+      side_lo = '{live: 1'b1, sym: square_q.sym_lo, w: square_q.distant ? WIDE_SAT : w_a};
     end else if (node_q2.live) begin
-      side_hi = side_one;
+      side_hi = '{live: 1'b1, sym: square_q.sym_hi, w: square_q.distant ? WIDE_SAT : w_a};
     end
   end
 
   assign lo_first = node_q2.live && square_q.lo_first;
 
+  // second child: with both sides it is the other head, or the lower side's
+  // next child when b sits on a point (f = 0 ties it with g = 2r)
+  assign lo_next = side_lo.live && side_lo.sym != -square_q.max_sym;
+  assign hi_next = side_hi.live && side_hi.sym != square_q.max_sym;
+  assign second_live = lo_first ? lo_next || side_hi.live : side_lo.live || hi_next;
+  assign second_lo = (side_lo.live && side_hi.live) ? !lo_first || (a_zero && lo_next) : lo_next;
+  assign lo_twice = lo_first && second_lo;
+  assign second = (!second_live || square_q.distant) ? METRIC_MAX :
+      wide_metric((both && !lo_first) ? w_a : w_b);
+
   always_comb begin
     kids_d.key = node_q2.live ? wide_metric(lo_first ? side_lo.w : side_hi.w) : METRIC_MAX;
     kids_d.key_lo = lo_first;
-    kids_d.lo = side_lo;
-    kids_d.hi = side_hi;
+    kids_d.second = second;
+    kids_d.second_lo = second_lo;
+    kids_d.lo = '{live: side_lo.live, sym: side_lo.sym, w: WIDE_SAT, diff: WIDE_SAT};
+    kids_d.hi = '{live: side_hi.live, sym: side_hi.sym, w: WIDE_SAT, diff: WIDE_SAT};
+    if (node_q2.live && !square_q.pass && !square_q.distant) begin
+      if (both && !lo_twice) begin
+        kids_d.lo.w = third_a;
+        kids_d.lo.diff = third_diff_a;
+        kids_d.hi.w = third_b;
+        kids_d.hi.diff = third_diff_b;
+      end else if (both) begin
+        kids_d.lo.w = third_b;
+        kids_d.lo.diff = third_diff_b;
+        kids_d.hi.w = w_b;
+        kids_d.hi.diff = clamped_ba;
+      end else if (square_q.lo_any) begin
+        kids_d.lo.w = third_b;
+        kids_d.lo.diff = third_diff_b;
+      end else begin
+        kids_d.hi.w = third_b;
+        kids_d.hi.diff = third_diff_b;
+      end
+    end
     kids_d.step = (square_q.step >= STEP_W'(WIDE_SAT)) ? WIDE_SAT : square_q.step[WIDE_W-1:0];
     kids_d.max_sym = square_q.pass ? '0 : square_q.max_sym;
     kids_d.node = node_q2;
@@ -349,7 +406,6 @@ module nks_expand
   logic [RANK_W-1:0] out_rank_prev;
   logic out_live;
   logic out_active;
-  metric_t out_key;
   mult_t [LAT_EXPAND-1:0] diag_q;
 
   assign in_context = tok_i.valid && !tok_i.err;
@@ -359,7 +415,26 @@ module nks_expand
   assign out_rank_prev = kids_o.node.rank - 1'b1;
   assign out_live = kids_o.node.valid && kids_o.node.live;
   assign out_active = out_live && kids_o.max_sym != 0;
-  assign out_key = wide_metric(kids_o.key_lo ? kids_o.lo.w : kids_o.hi.w);
+
+  // symbols of the first two children and of each side's next child after them
+  int first_sym;
+  int second_sym;
+  int lo_taken;
+  int lo_third;
+  int hi_third;
+  logic lo_third_live;
+  logic hi_third_live;
+
+  always_comb begin
+    first_sym = kids_o.key_lo ? int'(kids_o.lo.sym) : int'(kids_o.hi.sym);
+    second_sym = kids_o.second_lo ? int'(kids_o.lo.sym) - 2 * int'(kids_o.key_lo) :
+        int'(kids_o.hi.sym) + 2 * int'(!kids_o.key_lo);
+    lo_taken = int'(kids_o.key_lo) + int'(kids_o.second_lo);
+    lo_third = int'(kids_o.lo.sym) - 2 * lo_taken;
+    hi_third = int'(kids_o.hi.sym) + 2 * (2 - lo_taken);
+    lo_third_live = kids_o.lo.live && lo_third >= -int'(kids_o.max_sym);
+    hi_third_live = kids_o.hi.live && hi_third <= int'(kids_o.max_sym);
+  end
 
   // diagonal of each slot, for the reference sums below
   always_ff @(posedge clk) begin
@@ -368,7 +443,7 @@ module nks_expand
 
   // exact side sums from the spec's formula, in 64-bit arithmetic
   function automatic longint unsigned reference_wide(metric_t parent, sval_t value, mult_t diag,
-                                                     sym_t sym);
+                                                     int sym);
     longint error;
     longint unsigned sum;
     error = longint'(value) - longint'(diag) * longint'(sym);
@@ -377,7 +452,7 @@ module nks_expand
     return (sum >= longint'(WIDE_SAT)) ? longint'(WIDE_SAT) : sum;
   endfunction
 
-  function automatic longint unsigned reference_diff(sval_t value, mult_t diag, sym_t sym,
+  function automatic longint unsigned reference_diff(sval_t value, mult_t diag, int sym,
                                                      logic upward);
     longint error;
     longint next;
@@ -386,6 +461,38 @@ module nks_expand
     next  = error + (upward ? -2 : 2) * longint'(diag);
     diff  = next * next - error * error;
     return (diff >= longint'(WIDE_SAT)) ? longint'(WIDE_SAT) : diff;
+  endfunction
+
+  function automatic metric_t reference_metric(metric_t parent, sval_t value, mult_t diag, int sym);
+    return wide_metric(wide_t'(reference_wide(parent, value, diag, sym)));
+  endfunction
+
+  // symbol of a parent's child by exact square, lower symbol on ties
+  function automatic int reference_child(sval_t value, mult_t diag, sym_t outer, int place);
+    longint error;
+    longint error_square;
+    longint best_square;
+    longint last_square;
+    int best;
+    int last;
+    last_square = -1;
+    last = -MAX_SYM - 2;
+    best = last;
+    for (int n = 0; n <= place; n++) begin
+      best_square = -1;
+      for (int sym = -int'(outer); sym <= int'(outer); sym += 2) begin
+        error = longint'(value) - longint'(diag) * longint'(sym);
+        error_square = error * error;
+        if ((error_square > last_square || (error_square == last_square && sym > last)) &&
+            (best_square < 0 || error_square < best_square)) begin
+          best_square = error_square;
+          best = sym;
+        end
+      end
+      last_square = best_square;
+      last = best;
+    end
+    return best;
   endfunction
 
   // input stream
@@ -436,38 +543,52 @@ module nks_expand
       kids_o.hi.sym == kids_o.lo.sym + 2);
   a_sides_live :
   assert property (kids_o.node.valid |-> kids_o.node.live == (kids_o.lo.live || kids_o.hi.live));
-  a_key_lo :
-  assert property (kids_o.node.valid && kids_o.key_lo |-> kids_o.lo.live
-      && (!kids_o.hi.live || kids_o.lo.w <= kids_o.hi.w));
-  a_key_hi :
-  assert property (out_live && !kids_o.key_lo |-> kids_o.hi.live
-      && (!kids_o.lo.live || kids_o.hi.w < kids_o.lo.w || kids_o.hi.w == WIDE_SAT));
-  a_key_metric :
-  assert property (out_live |-> kids_o.key == out_key);
   a_clamped :
   assert property (kids_o.node.valid |-> kids_o.lo.w <= WIDE_SAT && kids_o.lo.diff <= WIDE_SAT
       && kids_o.hi.w <= WIDE_SAT && kids_o.hi.diff <= WIDE_SAT && kids_o.step <= WIDE_SAT);
   a_pass_metric :
-  assert property (out_live && kids_o.max_sym == 0 |-> kids_o.key == kids_o.node.metric);
+  assert property (out_live && kids_o.max_sym == 0 |->
+      kids_o.key == kids_o.node.metric && kids_o.second == METRIC_MAX);
+  a_dead_metric :
+  assert property (kids_o.node.valid && !kids_o.node.live |->
+      kids_o.key == METRIC_MAX && kids_o.second == METRIC_MAX);
 
-  // side sums and first differences against the exact residuals
+  // first two children against the exact residuals
+  a_first_child :
+  assert property (out_active |-> first_sym == reference_child(
+      kids_o.node.s[ROW], diag_q[LAT_EXPAND-1], kids_o.max_sym, 0
+  ));
+  a_second_child :
+  assert property (out_active |-> second_sym == reference_child(
+      kids_o.node.s[ROW], diag_q[LAT_EXPAND-1], kids_o.max_sym, 1
+  ));
+  a_key_metric :
+  assert property (out_active |-> kids_o.key == reference_metric(
+      kids_o.node.metric, kids_o.node.s[ROW], diag_q[LAT_EXPAND-1], first_sym
+  ));
+  a_second_metric :
+  assert property (out_active |-> kids_o.second == reference_metric(
+      kids_o.node.metric, kids_o.node.s[ROW], diag_q[LAT_EXPAND-1], second_sym
+  ));
+
+  // side sums and differences after the first two children
   a_lo_wide :
-  assert property (out_active && kids_o.lo.live |-> longint'(kids_o.lo.w) == reference_wide(
-      kids_o.node.metric, kids_o.node.s[ROW], diag_q[LAT_EXPAND-1], kids_o.lo.sym
+  assert property (out_active && lo_third_live |-> longint'(kids_o.lo.w) == reference_wide(
+      kids_o.node.metric, kids_o.node.s[ROW], diag_q[LAT_EXPAND-1], lo_third
   ));
   a_hi_wide :
-  assert property (out_active && kids_o.hi.live |-> longint'(kids_o.hi.w) == reference_wide(
-      kids_o.node.metric, kids_o.node.s[ROW], diag_q[LAT_EXPAND-1], kids_o.hi.sym
+  assert property (out_active && hi_third_live |-> longint'(kids_o.hi.w) == reference_wide(
+      kids_o.node.metric, kids_o.node.s[ROW], diag_q[LAT_EXPAND-1], hi_third
   ));
   a_lo_diff :
-  assert property (out_active && kids_o.lo.live && kids_o.lo.sym != -kids_o.max_sym
+  assert property (out_active && lo_third_live && lo_third != -int'(kids_o.max_sym)
       && kids_o.lo.w != WIDE_SAT |-> longint'(kids_o.lo.diff) == reference_diff(
-      kids_o.node.s[ROW], diag_q[LAT_EXPAND-1], kids_o.lo.sym, 1'b0
+      kids_o.node.s[ROW], diag_q[LAT_EXPAND-1], lo_third, 1'b0
   ));
   a_hi_diff :
-  assert property (out_active && kids_o.hi.live && kids_o.hi.sym != kids_o.max_sym
+  assert property (out_active && hi_third_live && hi_third != int'(kids_o.max_sym)
       && kids_o.hi.w != WIDE_SAT |-> longint'(kids_o.hi.diff) == reference_diff(
-      kids_o.node.s[ROW], diag_q[LAT_EXPAND-1], kids_o.hi.sym, 1'b1
+      kids_o.node.s[ROW], diag_q[LAT_EXPAND-1], hi_third, 1'b1
   ));
 `endif
 

@@ -22,7 +22,6 @@ module nks_merge_bank #(
   import nks_pkg::*;
 
   localparam int INDEX_W = (FILL > 1) ? $clog2(FILL) : 1;
-  localparam int SUM_W = WIDE_W + 2;
   localparam logic [RANK_W-1:0] LAST_SLOT = RANK_W'(CFG.k_max - 1);
 
   typedef logic [INDEX_W-1:0] index_t;
@@ -65,49 +64,25 @@ module nks_merge_bank #(
     BANK_RETIRE
   } bank_state_e;
 
-  function automatic wide_t clamp_wide(logic [SUM_W-1:0] sum);
-    return (sum >= SUM_W'(WIDE_SAT)) ? WIDE_SAT : sum[WIDE_W-1:0];
-  endfunction
-
   // A child is saturated once its metric is METRIC_MAX, which starts 64 below
   // WIDE_SAT, so the test is on the metric and not on the clamp.
   function automatic logic saturated(wide_t w);
     return wide_metric(w) == METRIC_MAX;
   endfunction
 
-  // side head after a given number of hops, from the expand fields
-  function automatic side_t side_ahead(side_t side, wide_t step, sym_t limit, logic upward,
-                                       int unsigned hops);
-    side_t ahead;
-    logic [SUM_W-1:0] w;
-    logic [SUM_W-1:0] diff;
-    sym_t stride;
-    stride = upward ? sym_t'(2) : sym_t'(-2);
-    w = SUM_W'(side.w);
-    diff = SUM_W'(side.diff);
-    ahead = side;
-    if (hops >= 1) begin
-      w = w + SUM_W'(side.diff);
-      diff = diff + SUM_W'(step);
-      ahead.live = ahead.live && (ahead.sym != limit);
-      ahead.sym = ahead.sym + stride;
-    end
-    if (hops >= 2) begin
-      w = SUM_W'(side.w) + (SUM_W'(side.diff) << 1) + SUM_W'(step);
-      diff = SUM_W'(side.diff) + (SUM_W'(step) << 1);
-      ahead.live = ahead.live && (ahead.sym != limit);
-      ahead.sym = ahead.sym + stride;
-    end
-    ahead.w = clamp_wide(w);
-    ahead.diff = clamp_wide(diff);
-    return ahead;
+  // symbol and liveness of a side one child further on
+  function automatic side_t side_hop(side_t side, sym_t limit, logic upward);
+    side_t next;
+    next = side;
+    next.live = side.live && (side.sym != limit);
+    next.sym = upward ? side.sym + sym_t'(2) : side.sym - sym_t'(2);
+    return next;
   endfunction
 
   // one hop along a stored side
   function automatic side_t side_next(side_t side, wide_t step, sym_t limit, logic upward);
     side_t next;
-    next.live = side.live && (side.sym != limit);
-    next.sym = upward ? side.sym + sym_t'(2) : side.sym - sym_t'(2);
+    next = side_hop(side, limit, upward);
     next.w = wide_add(side.w, side.diff);
     next.diff = wide_add(side.diff, step);
     return next;
@@ -138,56 +113,49 @@ module nks_merge_bank #(
     return (!lo_live || saturated(lo_w)) && (!hi_live || saturated(hi_w));
   endfunction
 
-  // first child goes to the frontier, the second is precomputed and the
-  // sides are left at the third
-  function automatic walk_t walk_start(logic live, metric_t key, logic key_lo, side_t lo, side_t hi,
-                                       wide_t step, sym_t max_sym);
+  // The first child goes to the frontier and the second is taken from expand
+  // with its metric, so only symbols are worked out here. The sides are left
+  // at the third child, whose sums expand has formed.
+  function automatic walk_t walk_start(logic live, metric_t key, logic key_lo, metric_t second,
+                                       logic second_lo, side_t lo, side_t hi, sym_t max_sym);
     walk_t walk;
     side_t lo0, lo1, lo2, hi0, hi1, hi2;
     side_t lo_rest, hi_rest, lo_after, hi_after;
-    logic   lower_second;
     count_t count;
-    lo0 = side_ahead(lo, step, -max_sym, 1'b0, 0);
-    lo1 = side_ahead(lo, step, -max_sym, 1'b0, 1);
-    lo2 = side_ahead(lo, step, -max_sym, 1'b0, 2);
-    hi0 = side_ahead(hi, step, max_sym, 1'b1, 0);
-    hi1 = side_ahead(hi, step, max_sym, 1'b1, 1);
-    hi2 = side_ahead(hi, step, max_sym, 1'b1, 2);
-
-    // The second child is chosen on the unclamped sums, in parallel with the
-    // clamps. Where both clamp the symbol counter takes over, so the choice
-    // there does not matter.
-    if (key_lo) begin
-      lower_second = lo1.live && (!hi0.live || SUM_W'(lo.w) + SUM_W'(lo.diff) <= SUM_W'(hi.w));
-    end else begin
-      lower_second = lo0.live && (!hi1.live || SUM_W'(lo.w) <= SUM_W'(hi.w) + SUM_W'(hi.diff));
-    end
+    lo0 = lo;
+    hi0 = hi;
+    lo1 = side_hop(lo0, -max_sym, 1'b0);
+    lo2 = side_hop(lo1, -max_sym, 1'b0);
+    hi1 = side_hop(hi0, max_sym, 1'b1);
+    hi2 = side_hop(hi1, max_sym, 1'b1);
 
     if (key_lo) begin
-      walk.sym = lo.sym;
+      walk.sym = lo0.sym;
       lo_rest  = lo1;
       hi_rest  = hi0;
       lo_after = lo2;
       hi_after = hi1;
     end else begin
-      walk.sym = hi.sym;
+      walk.sym = hi0.sym;
       lo_rest  = lo0;
       hi_rest  = hi1;
       lo_after = lo1;
       hi_after = hi2;
     end
 
-    // Side sums and differences are read only while the walk is neither
-    // saturated nor finished, so they are chosen on the unclamped sums alone.
-    // When both remaining heads are saturated the chosen next metric is
-    // already METRIC_MAX, so the late saturation test steers only the symbols.
     walk.sat = 1'b0;
     walk.next_live = lo_rest.live || hi_rest.live;
-    walk.next_metric = METRIC_MAX;
+    walk.next_metric = second;
     walk.next_sym = '0;
-    walk.lo = lower_second ? lo_after : lo_rest;
-    walk.hi = lower_second ? hi_rest : hi_after;
+    walk.lo = second_lo ? lo_after : lo_rest;
+    walk.hi = second_lo ? hi_rest : hi_after;
+    walk.lo.w = lo.w;
+    walk.lo.diff = lo.diff;
+    walk.hi.w = hi.w;
+    walk.hi.diff = hi.diff;
 
+    // Every child from the first or the second on is saturated. The walk then
+    // counts symbols, and the sums are never read again.
     if (key == METRIC_MAX) begin
       walk.sat = 1'b1;
       walk.sym = lo0.live ? -max_sym : hi0.sym;
@@ -198,18 +166,15 @@ module nks_merge_bank #(
       walk.lo.sym = lo0.sym;
       walk.hi.live = hi0.live;
       walk.hi.sym = hi0.sym;
+    end else if (walk.next_live && second == METRIC_MAX) begin
+      walk.sat = 1'b1;
+      walk.next_sym = lo_rest.live ? -max_sym : hi_rest.sym;
+      walk.lo.live = lo_rest.live;
+      walk.lo.sym = lo_rest.sym;
+      walk.hi.live = hi_rest.live;
+      walk.hi.sym = hi_rest.sym;
     end else if (walk.next_live) begin
-      walk.next_metric = wide_metric(lower_second ? lo_rest.w : hi_rest.w);
-      if (all_saturated(lo_rest.live, lo_rest.w, hi_rest.live, hi_rest.w)) begin
-        walk.sat = 1'b1;
-        walk.next_sym = lo_rest.live ? -max_sym : hi_rest.sym;
-        walk.lo.live = lo_rest.live;
-        walk.lo.sym = lo_rest.sym;
-        walk.hi.live = hi_rest.live;
-        walk.hi.sym = hi_rest.sym;
-      end else begin
-        walk.next_sym = lower_second ? lo_rest.sym : hi_rest.sym;
-      end
+      walk.next_sym = second_lo ? lo_rest.sym : hi_rest.sym;
     end
 
     // an empty slot must never come back from the tail
@@ -474,9 +439,10 @@ module nks_merge_bank #(
       fill_kids.node.live,
       fill_kids.key,
       fill_kids.key_lo,
+      fill_kids.second,
+      fill_kids.second_lo,
       fill_kids.lo,
       fill_kids.hi,
-      fill_kids.step,
       fill_kids.max_sym
   );
   assign walk_next = walk_step(walk_head, step_head, max_sym_head);
@@ -529,6 +495,17 @@ module nks_merge_bank #(
   assert property (@(posedge clk) disable iff (!rst_n)
     fill_valid && fill_rank != '0 |-> occupied_q == FILL'((1 << fill_rank) - 1))
   else $error("fill slot out of order");
+
+  a_second_after_key :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_valid && fill_kids.node.live |-> fill_kids.second >= fill_kids.key)
+  else $error("second child of a parent below its first");
+
+  a_second_absent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_valid && fill_kids.node.live && fill_kids.key != METRIC_MAX && !walk_fill.next_live |->
+        fill_kids.second == METRIC_MAX)
+  else $error("metric given for a second child that does not exist");
 
   a_token_free :
   assert property (@(posedge clk) disable iff (!rst_n) tok_valid_i |-> !held_q)

@@ -259,10 +259,14 @@ package nks_pkg;
     wide_t diff;
   } nks_side_t;
 
-  // a parent with its enumerated children, expand to merge
+  // A parent with its first two children, expand to merge. Each side gives
+  // its head's symbol and liveness, and the wide sum and difference of its
+  // first child after the parent's first two.
   typedef struct packed {
     metric_t key;
     logic key_lo;
+    metric_t second;
+    logic second_lo;
     nks_side_t lo;
     nks_side_t hi;
     wide_t step;

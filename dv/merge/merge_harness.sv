@@ -15,6 +15,8 @@ module merge_harness
     input  logic [     MAX_LEVELS*S_W-1:0] in_s,
     input  logic [           METRIC_W-1:0] in_key,
     input  logic                           in_key_lo,
+    input  logic [           METRIC_W-1:0] in_second,
+    input  logic                           in_second_lo,
     input  logic                           lo_live,
     input  logic [              SYM_W-1:0] lo_sym,
     input  logic [             WIDE_W-1:0] lo_w,
@@ -62,6 +64,8 @@ module merge_harness
     kids.node.s = in_s;
     kids.key = in_key;
     kids.key_lo = in_key_lo;
+    kids.second = in_second;
+    kids.second_lo = in_second_lo;
     kids.lo = '{live: lo_live, sym: lo_sym, w: lo_w, diff: lo_diff};
     kids.hi = '{live: hi_live, sym: hi_sym, w: hi_w, diff: hi_diff};
     kids.step = in_step;

@@ -51,6 +51,8 @@ struct Parent {
   int32_t s[LEVELS] = {};
   uint32_t key = 0;
   bool key_lo = false;
+  uint32_t second = METRIC_MAX;
+  bool second_lo = false;
   Side lo;
   Side hi;
   uint32_t step = 0;
@@ -100,13 +102,27 @@ uint32_t side_wide(const Parent& p, int sym) {
 
 uint32_t random_wide(std::mt19937_64& rng) { return static_cast<uint32_t>(rng() % (WIDE_SAT + 1ull)); }
 
-// expand fields as the contract defines them
+// wide sum and difference of one side's child, random where the contract
+// leaves them open
+void set_side_sums(const Parent& p, Side& side, int sym, int stride, std::mt19937_64& rng) {
+  side.w = random_wide(rng);
+  side.diff = random_wide(rng);
+  if (!side.live || sym < -p.max_sym || sym > p.max_sym) return;
+  side.w = side_wide(p, sym);
+  if (sym + stride >= -p.max_sym && sym + stride <= p.max_sym)
+    side.diff = clamp_wide(square_error(p, sym + stride) - square_error(p, sym));
+}
+
+// expand fields as the contract defines them: the first two children of the
+// parent, and per side its head and the sums of its first child after those two
 void make_kids(Parent& p, std::mt19937_64& rng) {
   p.lo = Side{};
   p.hi = Side{};
   p.step = clamp_wide(8 * p.r * p.r);
+  p.second = METRIC_MAX;
+  p.second_lo = false;
   if (p.bits == 0) {
-    p.lo = Side{true, 0, p.metric == METRIC_MAX ? WIDE_SAT : p.metric << METRIC_SHIFT, WIDE_SAT};
+    p.lo = Side{true, 0, random_wide(rng), random_wide(rng)};
     p.hi = Side{false, static_cast<int>(rng() % 31) - 15, random_wide(rng), random_wide(rng)};
     p.max_sym = 0;
     p.key = p.metric;
@@ -120,30 +136,36 @@ void make_kids(Parent& p, std::mt19937_64& rng) {
     if (p.r * s <= p.b) lo_head = s;
     if (p.r * s > p.b && hi_head > p.max_sym) hi_head = s;
   }
-  // the difference past an edge is never read, so it is random
-  if (lo_head >= -p.max_sym) {
-    p.lo.live = true;
-    p.lo.sym = lo_head;
-    p.lo.w = side_wide(p, lo_head);
-    p.lo.diff = lo_head - 2 >= -p.max_sym
-                    ? clamp_wide(square_error(p, lo_head - 2) - square_error(p, lo_head))
-                    : random_wide(rng);
-  } else {
-    p.lo = Side{false, static_cast<int>(rng() % 31) - 15, random_wide(rng), random_wide(rng)};
+  p.lo.live = lo_head >= -p.max_sym;
+  p.lo.sym = p.lo.live ? lo_head : static_cast<int>(rng() % 31) - 15;
+  p.hi.live = hi_head <= p.max_sym;
+  p.hi.sym = p.hi.live ? hi_head : static_cast<int>(rng() % 31) - 15;
+
+  // zig-zag over the two sides, lower side on exact ties
+  int lo_next = lo_head;
+  int hi_next = hi_head;
+  auto take = [&](bool& from_lo) {
+    bool lo_ok = p.lo.live && lo_next >= -p.max_sym;
+    bool hi_ok = p.hi.live && hi_next <= p.max_sym;
+    if (!lo_ok && !hi_ok) return false;
+    from_lo = lo_ok && (!hi_ok || square_error(p, lo_next) <= square_error(p, hi_next));
+    if (from_lo)
+      lo_next -= 2;
+    else
+      hi_next += 2;
+    return true;
+  };
+  take(p.key_lo);
+  p.key = child_metric(p, p.key_lo ? lo_head : hi_head);
+  int second_sym = 0;
+  bool second_lo = false;
+  if (take(second_lo)) {
+    second_sym = second_lo ? lo_next + 2 : hi_next - 2;
+    p.second = child_metric(p, second_sym);
+    p.second_lo = second_lo;
   }
-  if (hi_head <= p.max_sym) {
-    p.hi.live = true;
-    p.hi.sym = hi_head;
-    p.hi.w = side_wide(p, hi_head);
-    p.hi.diff = hi_head + 2 <= p.max_sym
-                    ? clamp_wide(square_error(p, hi_head + 2) - square_error(p, hi_head))
-                    : random_wide(rng);
-  } else {
-    p.hi = Side{false, static_cast<int>(rng() % 31) - 15, random_wide(rng), random_wide(rng)};
-  }
-  p.key_lo = p.lo.live &&
-             (!p.hi.live || square_error(p, p.lo.sym) <= square_error(p, p.hi.sym));
-  p.key = child_metric(p, p.key_lo ? p.lo.sym : p.hi.sym);
+  set_side_sums(p, p.lo, lo_next, -2, rng);
+  set_side_sums(p, p.hi, hi_next, 2, rng);
 }
 
 // every child of every live parent, in candidate order
@@ -480,6 +502,8 @@ int main(int argc, char** argv) {
       set_bits(top->in_s.data(), S_W * j, S_W, static_cast<uint64_t>(p.s[j]));
     top->in_key = p.key;
     top->in_key_lo = p.key_lo;
+    top->in_second = p.second;
+    top->in_second_lo = p.second_lo;
     top->lo_live = p.lo.live;
     top->lo_sym = p.lo.sym & 31;
     top->lo_w = p.lo.w;
