@@ -24,8 +24,21 @@ module nks_merge_bank #(
   localparam int INDEX_W = (FILL > 1) ? $clog2(FILL) : 1;
   localparam logic [RANK_W-1:0] LAST_SLOT = RANK_W'(CFG.k_max - 1);
 
+  // The payload keeps the symbols of the rows above this one and the values
+  // of the rows below it, the only fields that cancel, the next levels and
+  // the LLR unit read. An empty group keeps one constant element.
+  localparam int DONE = int'(CFG.levels) - 1 - ROW;
+  localparam int AHEAD = ROW;
+  localparam int DONE_N = (DONE > 0) ? DONE : 1;
+  localparam int AHEAD_N = (AHEAD > 0) ? AHEAD : 1;
+
   typedef logic [INDEX_W-1:0] index_t;
   typedef nks_side_t side_t;
+
+  typedef struct packed {
+    sym_t [DONE_N-1:0] sym;
+    sval_t [AHEAD_N-1:0] s;
+  } payload_t;
 
   typedef struct packed {
     logic dead;
@@ -186,6 +199,22 @@ module nks_merge_bank #(
     return walk;
   endfunction
 
+  function automatic payload_t payload_trim(sym_t [MAX_LEVELS-1:0] sym, sval_t [MAX_LEVELS-1:0] s);
+    payload_t payload;
+    payload = '0;
+    for (int k = 0; k < DONE; k++) payload.sym[k] = sym[ROW+1+k];
+    for (int i = 0; i < AHEAD; i++) payload.s[i] = s[i];
+    return payload;
+  endfunction
+
+  function automatic node_t payload_node(payload_t payload);
+    node_t node;
+    node = '0;
+    for (int k = 0; k < DONE; k++) node.sym[ROW+1+k] = payload.sym[k];
+    for (int i = 0; i < AHEAD; i++) node.s[i] = payload.s[i];
+    return node;
+  endfunction
+
   // the precomputed child enters the frontier and the one after it is chosen
   function automatic walk_t walk_step(walk_t walk, wide_t step, sym_t max_sym);
     walk_t  next;
@@ -232,7 +261,7 @@ module nks_merge_bank #(
   walk_t walk_q[FILL];
   wide_t step_q[FILL];
   sym_t max_sym_q[FILL];
-  node_t payload_q[FILL];
+  payload_t payload_q[FILL];
 
   logic fill_valid;
   logic [RANK_W-1:0] fill_rank;
@@ -250,7 +279,7 @@ module nks_merge_bank #(
   walk_t walk_next;
   wide_t step_head;
   sym_t max_sym_head;
-  node_t payload_head;
+  payload_t payload_head;
   key_t retire_key;
   key_t fill_key;
   logic [FILL-1:0] retire_smaller;
@@ -452,7 +481,7 @@ module nks_merge_bank #(
       walk_q[fill_index] <= walk_fill;
       step_q[fill_index] <= fill_kids.step;
       max_sym_q[fill_index] <= fill_kids.max_sym;
-      payload_q[fill_index] <= fill_kids.node;
+      payload_q[fill_index] <= payload_trim(fill_kids.node.sym, fill_kids.node.s);
     end else if (retiring) begin
       walk_q[head_index] <= walk_next;
     end
@@ -460,7 +489,7 @@ module nks_merge_bank #(
 
   // survivor
   always_comb begin
-    node_o = payload_head;
+    node_o = payload_node(payload_head);
     node_o.valid = retiring;
     node_o.first = retiring && (slot_q == '0);
     node_o.live = retiring && !entry_q[0].dead && !tok_q.err &&

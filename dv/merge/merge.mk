@@ -17,22 +17,22 @@ MERGE_TB := dv/merge/merge_harness.sv dv/merge/merge_tb.cpp
 MERGE_FLAGS = --cc --exe --build -j $(MERGE_JOBS) --assert --x-assign unique --x-initial unique \
 	-Wall -Wno-fatal --top-module merge_harness rtl/lint.vlt
 
-# name, k max, parents per vector, row, defines
+# name, k max, parents per vector, row, defines, levels
 define merge_config
 MERGE_NAMES += $(1)
 
 $(MERGE_BUILD)/$(1)/merge_tb: $(MERGE_RTL) $(MERGE_TB) $(MERGE_EXTRA) dv/merge/merge.mk
 	@mkdir -p $(MERGE_BUILD)
 	$(MERGE_VERILATE) $(MERGE_FLAGS) $(5) -GFILL=$(3) -GROW=$(4) \
-		-CFLAGS "-O2 -DK_MAX=$(2) -DFILL=$(3) -DROW=$(4)" \
+		-CFLAGS "-O2 -DK_MAX=$(2) -DFILL=$(3) -DROW=$(4) -DBUILD_LEVELS=$(6)" \
 		--Mdir $(MERGE_BUILD)/$(1) -o merge_tb $(MERGE_RTL) $(MERGE_TB) $(MERGE_EXTRA) \
 		> $(MERGE_BUILD)/$(1).build.log 2>&1 || (tail -n 40 $(MERGE_BUILD)/$(1).build.log; false)
 endef
 
-$(eval $(call merge_config,large_level,16,16,5,))
-$(eval $(call merge_config,large_root,16,1,7,))
-$(eval $(call merge_config,small_level,8,8,1,+define+NKS_BUILD_SMALL))
-$(eval $(call merge_config,small_root,8,1,3,+define+NKS_BUILD_SMALL))
+$(eval $(call merge_config,large_level,16,16,5,,8))
+$(eval $(call merge_config,large_root,16,1,7,,8))
+$(eval $(call merge_config,small_level,8,8,1,+define+NKS_BUILD_SMALL,4))
+$(eval $(call merge_config,small_root,8,1,3,+define+NKS_BUILD_SMALL,4))
 
 .PHONY: merge-test
 merge-test: $(foreach name,$(MERGE_NAMES),$(MERGE_BUILD)/$(name)/merge_tb)

@@ -19,6 +19,9 @@
 #ifndef ROW
 #define ROW 0
 #endif
+#ifndef BUILD_LEVELS
+#define BUILD_LEVELS 8
+#endif
 
 namespace {
 
@@ -554,12 +557,14 @@ int main(int argc, char** argv) {
         const Child& c = v.expect[r];
         const Parent& parent = v.parents[c.rank];
         if (top->out_metric != c.metric) report(cyc, out.vector, "metric", top->out_metric, c.metric);
+        // the survivor keeps the symbols of decided rows and the values of rows ahead
         for (int j = 0; j < LEVELS; ++j) {
-          int want = j == ROW ? c.sym : parent.sym[j];
+          int want = j == ROW ? c.sym : (j > ROW && j < BUILD_LEVELS) ? parent.sym[j] : 0;
           int got = static_cast<int>(sign_extend((top->out_sym >> (SYM_W * j)) & 31, SYM_W));
           if (got != want) report(cyc, out.vector, "sym", got & 31, want & 31);
+          int64_t want_s = j < ROW ? parent.s[j] : 0;
           int64_t s = sign_extend(get_bits(top->out_s.data(), S_W * j, S_W), S_W);
-          if (s != parent.s[j]) report(cyc, out.vector, "payload s", s, parent.s[j]);
+          if (s != want_s) report(cyc, out.vector, "payload s", s, want_s);
         }
         if (c.metric == METRIC_MAX) ++saturated_out;
         if (r > 0 && v.expect[r - 1].metric == c.metric && v.expect[r - 1].rank != c.rank)
