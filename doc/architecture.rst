@@ -62,7 +62,10 @@ burst into level 1 has one slot. Every merge emits exactly K max slots per
 vector, and empty slots keep the schedule when fewer paths survive. Each slot
 carries the path metric, the decided symbols by row and the partially
 cancelled values by row. The value of the row a level works on is always
-complete when the slot enters that level.
+complete when the slot enters that level. A merge bank stores, for each
+parent, only the symbols of the rows above its own and the values of the rows
+below it, which are all that cancel, the later levels and the LLR unit read.
+The survivors it emits carry zero in every other symbol and value.
 
 A token travels with slot 0 of each burst. It carries the vector identifier,
 the slot, tag, TLAST, the error flag, K, the Babai symbols, C and the
@@ -94,7 +97,10 @@ carries the wide sum ``W = parent * 64 + e^2`` of its head at 31 bits,
 saturating at ``2^30``, and its forward difference. The merge bank advances a
 side by adding the difference to ``W`` and ``8 r^2`` to the difference, and
 takes the child's metric as ``W`` shifted down by six, so the low bits are
-never lost between children. Differences are formed at full signed width
+never lost between children. Expand also forms the metric of each parent's
+second child and the sums of each side's first child after the first two,
+from the two squares in its third stage, so the bank's fill cycle holds no
+adder. Differences are formed at full signed width
 from unsaturated squares and clamped only afterwards, and only sums of
 non-negative terms saturate. The Babai unit uses the same increments, so its
 partial distances equal the search's metrics for the same path.

@@ -50,10 +50,9 @@ Not yet built or not yet run
 
    * - Item
      - State
-   * - Slot announcement and merge payload
-     - Table slices are still read through a bypass on slot 0's path, and
-       every merge bank stores the whole parent payload. Neither change has
-       been made yet.
+   * - Slot announcement
+     - Table slices are still read through a bypass on slot 0's path. This
+       change has not been made yet.
    * - Layout of the large build
      - ``make pnr`` lays out the small build only. The large build is far past
        40,000 cells, and ``make pnr-large`` has not been run. Its synthesis
@@ -98,10 +97,6 @@ Weaknesses
        measurement's own spread (0.03 dB on a second case set). The
        aggressive set loses 0.13 dB with the same floor, for which the
        requirement sets no limit.
-   * - Merge storage
-     - Every merge bank stores the whole parent payload, about 400 bits per
-       entry and about 360 kbit over the large build, against about 250 kbit
-       in the plan. Rows above the level's own row are not needed downstream.
    * - Babai schedule and timing
      - The 12-cycle Babai budget closes with no spare cycle in the large
        build. Synthesized alone, the Babai unit misses by 61 ps on the
