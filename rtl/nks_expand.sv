@@ -70,10 +70,6 @@ module nks_expand
     return product;
   endfunction
 
-  function automatic wide_t clamp_square(sqr_t value);
-    return (value >= SQR_W'(WIDE_SAT)) ? WIDE_SAT : value[WIDE_W-1:0];
-  endfunction
-
   // only the unused difference past a constellation edge can be negative
   function automatic wide_t clamp_diff(diff_t value);
     return (value[DIFF_W-1] || value >= DIFF_W'(WIDE_SAT)) ? WIDE_SAT : value[WIDE_W-1:0];
@@ -223,23 +219,35 @@ module nks_expand
 
   // stage 3, side sums, first two children and key
   localparam int THIRD_W = SQR_W + 4;
+  localparam int CHILD_W = SQR_W - METRIC_SHIFT + 1;
 
   typedef logic signed [THIRD_W-1:0] third_t;
+  typedef logic [SQR_W-METRIC_SHIFT-1:0] increment_t;
 
   typedef struct packed {
-    logic  live;
-    sym_t  sym;
-    wide_t w;
+    logic live;
+    sym_t sym;
   } lead_t;
 
   function automatic wide_t clamp_third(third_t value);
     return (value[THIRD_W-1] || value >= THIRD_W'(WIDE_SAT)) ? WIDE_SAT : value[WIDE_W-1:0];
   endfunction
 
+  // min(METRIC_MAX, parent + floor(e^2 / 64)), which is exact because the
+  // parent's wide form has zero low bits
+  function automatic metric_t child_metric(metric_t parent, increment_t increment);
+    logic [CHILD_W-1:0] sum;
+    sum = CHILD_W'(parent) + CHILD_W'(increment);
+    return (sum >= CHILD_W'(METRIC_MAX)) ? METRIC_MAX : sum[METRIC_W-1:0];
+  endfunction
+
   logic both;
-  wide_t parent_wide;
-  wide_t w_a;
-  wide_t w_b;
+  logic swap;
+  logic parent_sat;
+  increment_t first_increment;
+  increment_t second_increment;
+  metric_t first;
+  wide_t head_b;
   diff_t diff_ba;
   wide_t clamped_ba;
   third_t parent_third;
@@ -263,13 +271,25 @@ module nks_expand
   kids_t kids_d;
   kids_t kids_q;
 
-  localparam lead_t LEAD_DEAD = '{live: 1'b0, sym: '0, w: WIDE_SAT};
-
   assign both = square_q.lo_any && square_q.hi_any;
-  assign parent_wide = metric_wide(node_q2.metric);
+  assign parent_sat = node_q2.metric == METRIC_MAX;
 
-  assign w_a = wide_add(parent_wide, clamp_square(square_q.sq_a));
-  assign w_b = wide_add(parent_wide, clamp_square(square_q.sq_b));
+  // The key is square a unless the upper head of two comes first. The squares
+  // are chosen before the add, so each metric is one short add from registers.
+  assign swap = both && !square_q.lo_first;
+  assign first_increment = swap ? square_q.sq_b[SQR_W-1:METRIC_SHIFT] :
+      square_q.sq_a[SQR_W-1:METRIC_SHIFT];
+  assign second_increment = swap ? square_q.sq_a[SQR_W-1:METRIC_SHIFT] :
+      square_q.sq_b[SQR_W-1:METRIC_SHIFT];
+  assign first = child_metric(node_q2.metric, first_increment);
+
+  // The parent's wide form goes into the sums unsaturated, and a saturated
+  // parent overrides the clamp in parallel, to keep the compare off the adders.
+  assign parent_third = THIRD_W'({node_q2.metric, {METRIC_SHIFT{1'b0}}});
+  assign step_third = THIRD_W'(square_q.step);
+  assign sq_a = THIRD_W'(square_q.sq_a);
+  assign sq_b = THIRD_W'(square_q.sq_b);
+  assign head_b = parent_sat ? WIDE_SAT : clamp_third(parent_third + sq_b);
 
   // With both sides g = 2r - f, so (g + 2r)^2 - g^2 = g^2 - f^2 + 8r^2.
   assign diff_ba = DIFF_W'(square_q.sq_b) - DIFF_W'(square_q.sq_a) +
@@ -281,28 +301,26 @@ module nks_expand
   // sides the next child of each is (f + 2r)^2 = 2f^2 - g^2 + 8r^2 and
   // (g + 2r)^2 = 2g^2 - f^2 + 8r^2. A lone side's third child is
   // (e + 4r)^2 = 2(e + 2r)^2 - e^2 + 8r^2, the same sum with a the head.
-  assign parent_third = THIRD_W'(parent_wide);
-  assign step_third = THIRD_W'(square_q.step);
-  assign sq_a = THIRD_W'(square_q.sq_a);
-  assign sq_b = THIRD_W'(square_q.sq_b);
-  assign third_a = clamp_third(parent_third + (sq_a <<< 1) - sq_b + step_third);
-  assign third_b = clamp_third(parent_third + (sq_b <<< 1) - sq_a + step_third);
+  assign third_a = parent_sat ? WIDE_SAT :
+      clamp_third(parent_third + (sq_a <<< 1) - sq_b + step_third);
+  assign third_b = parent_sat ? WIDE_SAT :
+      clamp_third(parent_third + (sq_b <<< 1) - sq_a + step_third);
   assign third_diff_a = clamp_third(sq_a - sq_b + (step_third <<< 1));
   assign third_diff_b = clamp_third(sq_b - sq_a + (step_third <<< 1));
   assign a_zero = square_q.sq_a == '0;
 
   always_comb begin
-    side_lo = LEAD_DEAD;
-    side_hi = LEAD_DEAD;
+    side_lo = '0;
+    side_hi = '0;
     if (node_q2.live && square_q.pass) begin
-      side_lo = '{live: 1'b1, sym: '0, w: parent_wide};
+      side_lo = '{live: 1'b1, sym: '0};
     end else if (node_q2.live && both) begin
-      side_lo = '{live: 1'b1, sym: square_q.sym_lo, w: w_a};
-      side_hi = '{live: 1'b1, sym: square_q.sym_hi, w: w_b};
+      side_lo = '{live: 1'b1, sym: square_q.sym_lo};
+      side_hi = '{live: 1'b1, sym: square_q.sym_hi};
     end else if (node_q2.live && square_q.lo_any) begin
-      side_lo = '{live: 1'b1, sym: square_q.sym_lo, w: square_q.distant ? WIDE_SAT : w_a};
+      side_lo = '{live: 1'b1, sym: square_q.sym_lo};
     end else if (node_q2.live) begin
-      side_hi = '{live: 1'b1, sym: square_q.sym_hi, w: square_q.distant ? WIDE_SAT : w_a};
+      side_hi = '{live: 1'b1, sym: square_q.sym_hi};
     end
   end
 
@@ -316,10 +334,12 @@ module nks_expand
   assign second_lo = (side_lo.live && side_hi.live) ? !lo_first || (a_zero && lo_next) : lo_next;
   assign lo_twice = lo_first && second_lo;
   assign second = (!second_live || square_q.distant) ? METRIC_MAX :
-      wide_metric((both && !lo_first) ? w_a : w_b);
+      child_metric(node_q2.metric, second_increment);
 
   always_comb begin
-    kids_d.key = node_q2.live ? wide_metric(lo_first ? side_lo.w : side_hi.w) : METRIC_MAX;
+    kids_d.key = METRIC_MAX;
+    if (node_q2.live && square_q.pass) kids_d.key = node_q2.metric;
+    else if (node_q2.live && !square_q.distant) kids_d.key = first;
     kids_d.key_lo = lo_first;
     kids_d.second = second;
     kids_d.second_lo = second_lo;
@@ -334,7 +354,7 @@ module nks_expand
       end else if (both) begin
         kids_d.lo.w = third_b;
         kids_d.lo.diff = third_diff_b;
-        kids_d.hi.w = w_b;
+        kids_d.hi.w = head_b;
         kids_d.hi.diff = clamped_ba;
       end else if (square_q.lo_any) begin
         kids_d.lo.w = third_b;
