@@ -65,8 +65,23 @@ module nks_merge_check
   nks_kids_t kids;
   nks_tok_t tok;
 
-  assign diag = small_t'(DIAG_MIN) + small_t'(row_diag);
-  assign max_sym = wide ? small_t'(3) : small_t'(1);
+  // the row, and so its diagonal and size, is the same for every parent of a burst
+  logic [1:0] burst_diag_q;
+  logic burst_wide_q;
+  logic [1:0] burst_diag;
+  logic burst_wide;
+
+  always_ff @(posedge clk) begin
+    if (slot_first) begin
+      burst_diag_q <= row_diag;
+      burst_wide_q <= wide;
+    end
+  end
+
+  assign burst_diag = slot_first ? row_diag : burst_diag_q;
+  assign burst_wide = slot_first ? wide : burst_wide_q;
+  assign diag = small_t'(DIAG_MIN) + small_t'(burst_diag);
+  assign max_sym = burst_wide ? small_t'(3) : small_t'(1);
 
   always_comb begin
     lo_any = 1'b0;

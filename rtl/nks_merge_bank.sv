@@ -64,12 +64,6 @@ module nks_merge_bank #(
     logic lower;
   } count_t;
 
-  typedef struct packed {
-    walk_t walk;
-    wide_t step;
-    sym_t  max_sym;
-  } head_t;
-
   typedef enum logic [1:0] {
     BANK_IDLE,
     BANK_FILL,
@@ -259,9 +253,11 @@ module nks_merge_bank #(
   key_t entry_q[FILL];
   key_t entry_d[FILL];
   walk_t walk_q[FILL];
-  wide_t step_q[FILL];
-  sym_t max_sym_q[FILL];
   payload_t payload_q[FILL];
+
+  // the row's step and size are the same for every parent of a vector
+  wide_t step_q;
+  sym_t max_sym_q;
 
   logic fill_valid;
   logic [RANK_W-1:0] fill_rank;
@@ -277,8 +273,6 @@ module nks_merge_bank #(
   walk_t walk_head;
   walk_t walk_fill;
   walk_t walk_next;
-  wide_t step_head;
-  sym_t max_sym_head;
   payload_t payload_head;
   key_t retire_key;
   key_t fill_key;
@@ -337,29 +331,24 @@ module nks_merge_bank #(
   // retire loop reads no 16:1 mux. The next head is the second entry, read
   // here one cycle early, or the head itself re-entering.
   if (FILL > 1) begin : g_read
-    head_t  head_q;
-    head_t  head_d;
-    head_t  second;
+    walk_t  head_q;
+    walk_t  head_d;
+    walk_t  second;
     index_t second_index;
     logic   second_wins;
 
     assign payload_head = payload_q[head_index];
     assign second_index = index_t'(entry_q[1].rank);
-    assign second.walk = walk_q[second_index];
-    assign second.step = step_q[second_index];
-    assign second.max_sym = max_sym_q[second_index];
+    assign second = walk_q[second_index];
 
     assign second_wins = retire_smaller[1];
 
     always_comb begin
       head_d = head_q;
       if (retiring) begin
-        head_d.walk = walk_next;
-        if (second_wins) head_d = second;
+        head_d = second_wins ? second : walk_next;
       end else if (filling && !fill_before[0]) begin
-        head_d.walk = walk_fill;
-        head_d.step = fill_kids.step;
-        head_d.max_sym = fill_kids.max_sym;
+        head_d = walk_fill;
       end
     end
 
@@ -367,14 +356,10 @@ module nks_merge_bank #(
       head_q <= head_d;
     end
 
-    assign walk_head = head_q.walk;
-    assign step_head = head_q.step;
-    assign max_sym_head = head_q.max_sym;
+    assign walk_head = head_q;
   end else begin : g_read_single
     assign payload_head = payload_q[0];
     assign walk_head = walk_q[0];
-    assign step_head = step_q[0];
-    assign max_sym_head = max_sym_q[0];
   end
 
   // sequencing
@@ -474,13 +459,13 @@ module nks_merge_bank #(
       fill_kids.hi,
       fill_kids.max_sym
   );
-  assign walk_next = walk_step(walk_head, step_head, max_sym_head);
+  assign walk_next = walk_step(walk_head, step_q, max_sym_q);
 
   always_ff @(posedge clk) begin
     if (filling) begin
       walk_q[fill_index] <= walk_fill;
-      step_q[fill_index] <= fill_kids.step;
-      max_sym_q[fill_index] <= fill_kids.max_sym;
+      step_q <= fill_kids.step;
+      max_sym_q <= fill_kids.max_sym;
       payload_q[fill_index] <= payload_trim(fill_kids.node.sym, fill_kids.node.s);
     end else if (retiring) begin
       walk_q[head_index] <= walk_next;
@@ -525,6 +510,11 @@ module nks_merge_bank #(
     fill_valid && fill_rank != '0 |-> occupied_q == FILL'((1 << fill_rank) - 1))
   else $error("fill slot out of order");
 
+  a_burst_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_valid && fill_rank != '0 |-> fill_kids.step == step_q && fill_kids.max_sym == max_sym_q)
+  else $error("row step or size changed within a vector");
+
   a_second_after_key :
   assert property (@(posedge clk) disable iff (!rst_n)
     fill_valid && fill_kids.node.live |-> fill_kids.second >= fill_kids.key)
@@ -557,7 +547,7 @@ module nks_merge_bank #(
   a_sides_clamped :
   assert property (@(posedge clk) disable iff (!rst_n)
     retiring |-> walk_head.lo.w <= WIDE_SAT && walk_head.lo.diff <= WIDE_SAT &&
-        walk_head.hi.w <= WIDE_SAT && walk_head.hi.diff <= WIDE_SAT && step_head <= WIDE_SAT)
+        walk_head.hi.w <= WIDE_SAT && walk_head.hi.diff <= WIDE_SAT && step_q <= WIDE_SAT)
   else $error("side sum above the saturation point");
 
   a_head_grows :

@@ -216,15 +216,16 @@ Vector make_vector(std::mt19937_64& rng, int vid) {
   if (scenario == SATURATE) diag = uniform(rng, 4800, R_MAX);
   if (scenario == EXHAUST) bits = 1;
   if (scenario == PASS) bits = 0;
+  // every parent of a vector shares its row, and so its diagonal and size
+  if (scenario == MIXED) {
+    bits = static_cast<int>(rng() % 5);
+    diag = uniform(rng, R_MIN, R_MAX);
+  }
 
   for (int r = 0; r < FILL; ++r) {
     Parent p;
     p.bits = bits;
     p.r = diag;
-    if (scenario == MIXED) {
-      p.bits = static_cast<int>(rng() % 5);
-      p.r = uniform(rng, R_MIN, R_MAX);
-    }
     int max_sym = p.bits ? (1 << p.bits) - 1 : 0;
     p.live = (rng() % 10) != 0;
     if (scenario == SPARSE || scenario == EXHAUST) p.live = (rng() % 4) == 0;
