@@ -238,14 +238,14 @@ module nks_expand
   function automatic metric_t child_metric(metric_t parent, increment_t increment);
     logic [CHILD_W-1:0] sum;
     sum = CHILD_W'(parent) + CHILD_W'(increment);
-    return (sum >= CHILD_W'(METRIC_MAX)) ? METRIC_MAX : sum[METRIC_W-1:0];
+    return (|sum[CHILD_W-1:METRIC_W]) ? METRIC_MAX : sum[METRIC_W-1:0];
   endfunction
 
   logic both;
   logic swap;
   logic parent_sat;
-  increment_t first_increment;
-  increment_t second_increment;
+  metric_t metric_a;
+  metric_t metric_b;
   metric_t first;
   wide_t head_b;
   diff_t diff_ba;
@@ -274,14 +274,12 @@ module nks_expand
   assign both = square_q.lo_any && square_q.hi_any;
   assign parent_sat = node_q2.metric == METRIC_MAX;
 
-  // The key is square a unless the upper head of two comes first. The squares
-  // are chosen before the add, so each metric is one short add from registers.
+  // The key is square a unless the upper head of two comes first. Both
+  // metrics are one short add from registers, and the choice follows them.
   assign swap = both && !square_q.lo_first;
-  assign first_increment = swap ? square_q.sq_b[SQR_W-1:METRIC_SHIFT] :
-      square_q.sq_a[SQR_W-1:METRIC_SHIFT];
-  assign second_increment = swap ? square_q.sq_a[SQR_W-1:METRIC_SHIFT] :
-      square_q.sq_b[SQR_W-1:METRIC_SHIFT];
-  assign first = child_metric(node_q2.metric, first_increment);
+  assign metric_a = child_metric(node_q2.metric, square_q.sq_a[SQR_W-1:METRIC_SHIFT]);
+  assign metric_b = child_metric(node_q2.metric, square_q.sq_b[SQR_W-1:METRIC_SHIFT]);
+  assign first = swap ? metric_b : metric_a;
 
   // The parent's wide form goes into the sums unsaturated, and a saturated
   // parent overrides the clamp in parallel, to keep the compare off the adders.
@@ -333,8 +331,7 @@ module nks_expand
   assign second_live = lo_first ? lo_next || side_hi.live : side_lo.live || hi_next;
   assign second_lo = (side_lo.live && side_hi.live) ? !lo_first || (a_zero && lo_next) : lo_next;
   assign lo_twice = lo_first && second_lo;
-  assign second = (!second_live || square_q.distant) ? METRIC_MAX :
-      child_metric(node_q2.metric, second_increment);
+  assign second = (!second_live || square_q.distant) ? METRIC_MAX : swap ? metric_a : metric_b;
 
   always_comb begin
     kids_d.key = METRIC_MAX;
