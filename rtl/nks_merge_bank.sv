@@ -400,7 +400,7 @@ module nks_merge_bank #(
     retire_key.metric = walk_head.next_metric;
     retire_key.rank = entry_q[0].rank;
     fill_key.dead = !fill_kids.node.live;
-    fill_key.metric = fill_kids.node.live ? fill_kids.key : METRIC_MAX;
+    fill_key.metric = fill_kids.key;
     fill_key.rank = fill_rank;
     occupied = (fill_rank == '0) ? '0 : occupied_q;
     for (int i = 0; i < FILL; i++) begin
@@ -514,6 +514,11 @@ module nks_merge_bank #(
   assert property (@(posedge clk) disable iff (!rst_n)
     fill_valid && fill_rank != '0 |-> fill_kids.step == step_q && fill_kids.max_sym == max_sym_q)
   else $error("row step or size changed within a vector");
+
+  a_empty_key :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_valid && !fill_kids.node.live |-> fill_kids.key == METRIC_MAX)
+  else $error("metric given for an empty slot");
 
   a_second_after_key :
   assert property (@(posedge clk) disable iff (!rst_n)

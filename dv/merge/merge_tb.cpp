@@ -128,7 +128,7 @@ void make_kids(Parent& p, std::mt19937_64& rng) {
     p.lo = Side{true, 0, random_wide(rng), random_wide(rng)};
     p.hi = Side{false, static_cast<int>(rng() % 31) - 15, random_wide(rng), random_wide(rng)};
     p.max_sym = 0;
-    p.key = p.metric;
+    p.key = p.live ? p.metric : METRIC_MAX;
     p.key_lo = true;
     return;
   }
@@ -169,6 +169,12 @@ void make_kids(Parent& p, std::mt19937_64& rng) {
   }
   set_side_sums(p, p.lo, lo_next, -2, rng);
   set_side_sums(p, p.hi, hi_next, 2, rng);
+
+  // an empty slot carries no metric
+  if (!p.live) {
+    p.key = METRIC_MAX;
+    p.second = METRIC_MAX;
+  }
 }
 
 // every child of every live parent, in candidate order
