@@ -18,20 +18,21 @@ Missed targets
      - Reason and attempts
    * - Setup timing at 480 MHz, large build, slow corner (``make synth``)
      - no negative slack
-     - -127.8 ps, 5,143 failing endpoints (-39.9 ps with the previous arithmetic)
+     - -116.3 ps, 156 failing endpoints (-39.9 ps with the previous arithmetic)
      - Two attempts were made in the RTL before the metrics changed to exact
        residuals. The first pipelined and precomputed paths in expand, Babai
        and merge (from -327 ps). The second split the merge bank's retire and
        fill comparators (from -53.6 ps), which gave -39.9 ps. The exact
-       residuals widen the side sums that the merge bank forms in its fill
-       cycle (31 bits) and the expand slicer (24 bits), and the worst paths
-       are now the bank's fill path from the expand output into the walk
-       state and head register, and the table read on the token's slot into
-       the first expand stage. Both need the slot announced a cycle ahead
-       and a fill path that is split or precomputed, which are not built. The
-       figure is ``report_checks`` with ideal clocks before layout. The
-       failing endpoints are 4,720 in merge, 350 in expand, 56 in cancel, 12
-       in the LLR unit and 5 in Babai.
+       residuals widened the side sums that the merge bank formed in its fill
+       cycle, which then missed by 116.9 ps (-127.8 ps overall, 5,143 failing
+       endpoints). A third attempt moved those sums into expand's third
+       stage, which now gives each parent's second child and the sums of each
+       side's child after the first two, and no merge endpoint fails. The
+       worst paths are now the table read on the token's slot into the first
+       expand stage and into cancel, which needs the slot announced a cycle
+       ahead, not yet built. The figure is ``report_checks`` with ideal
+       clocks before layout. The failing endpoints are 140 in expand (137 in
+       its first stage), 8 in cancel, 6 in the LLR unit and 2 in Babai.
    * - Setup timing at 480 MHz, small build, slow corner (``make synth``)
      - no negative slack
      - -2.0 ps, 1 failing endpoint
