@@ -35,10 +35,14 @@ Missed targets
        its first stage), 8 in cancel, 6 in the LLR unit and 2 in Babai.
    * - Setup timing at 480 MHz, small build, slow corner (``make synth``)
      - no negative slack
-     - -2.0 ps, 1 failing endpoint
-     - The one endpoint is the level-1 merge output token into the level-1
-       cancel register. The small build meets setup and hold after layout
-       (``make pnr``), where the netlist is sized again. Before layout, hold
+     - -158.3 ps, 56 failing endpoints (-2.0 ps before the fill path moved
+       into expand)
+     - Every endpoint is the table read on the token's slot into the first
+       expand stage, which the move did not change but which synthesis sized
+       differently in the smaller netlist. It needs the slot announced a cycle
+       ahead. The previous revision met setup and hold after layout
+       (``make pnr``), where the netlist is sized again, and layout has not
+       been run on this one. Before layout, hold
        at the fast corner misses by 1.5 ps on 283 write data pins of the
        output buffer macro, which layout repairs.
 

@@ -100,7 +100,7 @@ quality. All of these run outside CI. The tests are described in
 | Line and branch coverage | at least 90 % | 98.9 % of lines, 98.2 % of branches, every cover point hit | `make coverage` |
 | Drawn one-line RTL faults caught | every one, at most two waived | 28 of 30 killed, 2 waived | `make mutants-full` |
 | Worst setup slack at 480 MHz, slow corner, ideal clocks, large build | no negative slack | -116.3 ps (missed, 156 failing endpoints) | `make synth-large` |
-| Worst setup slack at 480 MHz, slow corner, ideal clocks, small build | no negative slack | -2.0 ps (missed, 1 failing endpoint) | `make synth-small` |
+| Worst setup slack at 480 MHz, slow corner, ideal clocks, small build | no negative slack | -158.3 ps (missed, 56 failing endpoints) | `make synth-small` |
 | Layout of the small build at 480 MHz | no negative setup or hold slack, no DRC violation | met after routing (table below) | `make pnr` |
 
 Layout of the small build at 480 MHz with the output buffer macro
