@@ -18,26 +18,31 @@ Missed targets
      - Reason and attempts
    * - Setup timing at 480 MHz, large build, slow corner (``make synth``)
      - no negative slack
-     - -127.8 ps, 5,143 failing endpoints (-39.9 ps with the previous arithmetic)
+     - -116.3 ps, 156 failing endpoints (-39.9 ps with the previous arithmetic)
      - Two attempts were made in the RTL before the metrics changed to exact
        residuals. The first pipelined and precomputed paths in expand, Babai
        and merge (from -327 ps). The second split the merge bank's retire and
        fill comparators (from -53.6 ps), which gave -39.9 ps. The exact
-       residuals widen the side sums that the merge bank forms in its fill
-       cycle (31 bits) and the expand slicer (24 bits), and the worst paths
-       are now the bank's fill path from the expand output into the walk
-       state and head register, and the table read on the token's slot into
-       the first expand stage. Both need the slot announced a cycle ahead
-       and a fill path that is split or precomputed, which are not built. The
-       figure is ``report_checks`` with ideal clocks before layout. The
-       failing endpoints are 4,720 in merge, 350 in expand, 56 in cancel, 12
-       in the LLR unit and 5 in Babai.
+       residuals widened the side sums that the merge bank formed in its fill
+       cycle, which then missed by 116.9 ps (-127.8 ps overall, 5,143 failing
+       endpoints). A third attempt moved those sums into expand's third
+       stage, which now gives each parent's second child and the sums of each
+       side's child after the first two, and no merge endpoint fails. The
+       worst paths are now the table read on the token's slot into the first
+       expand stage and into cancel, which needs the slot announced a cycle
+       ahead, not yet built. The figure is ``report_checks`` with ideal
+       clocks before layout. The failing endpoints are 140 in expand (137 in
+       its first stage), 8 in cancel, 6 in the LLR unit and 2 in Babai.
    * - Setup timing at 480 MHz, small build, slow corner (``make synth``)
      - no negative slack
-     - -2.0 ps, 1 failing endpoint
-     - The one endpoint is the level-1 merge output token into the level-1
-       cancel register. The small build meets setup and hold after layout
-       (``make pnr``), where the netlist is sized again. Before layout, hold
+     - -158.3 ps, 56 failing endpoints (-2.0 ps before the fill path moved
+       into expand)
+     - Every endpoint is the table read on the token's slot into the first
+       expand stage, which the move did not change but which synthesis sized
+       differently in the smaller netlist. It needs the slot announced a cycle
+       ahead. The previous revision met setup and hold after layout
+       (``make pnr``), where the netlist is sized again, and layout has not
+       been run on this one. Before layout, hold
        at the fast corner misses by 1.5 ps on 283 write data pins of the
        output buffer macro, which layout repairs.
 
@@ -50,10 +55,9 @@ Not yet built or not yet run
 
    * - Item
      - State
-   * - Slot announcement and merge payload
-     - Table slices are still read through a bypass on slot 0's path, and
-       every merge bank stores the whole parent payload. Neither change has
-       been made yet.
+   * - Slot announcement
+     - Table slices are still read through a bypass on slot 0's path. This
+       change has not been made yet.
    * - Layout of the large build
      - ``make pnr`` lays out the small build only. The large build is far past
        40,000 cells, and ``make pnr-large`` has not been run. Its synthesis
@@ -98,10 +102,6 @@ Weaknesses
        measurement's own spread (0.03 dB on a second case set). The
        aggressive set loses 0.13 dB with the same floor, for which the
        requirement sets no limit.
-   * - Merge storage
-     - Every merge bank stores the whole parent payload, about 400 bits per
-       entry and about 360 kbit over the large build, against about 250 kbit
-       in the plan. Rows above the level's own row are not needed downstream.
    * - Babai schedule and timing
      - The 12-cycle Babai budget closes with no spare cycle in the large
        build. Synthesized alone, the Babai unit misses by 61 ps on the

@@ -22,11 +22,23 @@ module nks_merge_bank #(
   import nks_pkg::*;
 
   localparam int INDEX_W = (FILL > 1) ? $clog2(FILL) : 1;
-  localparam int SUM_W = WIDE_W + 2;
   localparam logic [RANK_W-1:0] LAST_SLOT = RANK_W'(CFG.k_max - 1);
+
+  // The payload keeps the symbols of the rows above this one and the values
+  // of the rows below it, the only fields that cancel, the next levels and
+  // the LLR unit read. An empty group keeps one constant element.
+  localparam int DONE = int'(CFG.levels) - 1 - ROW;
+  localparam int AHEAD = ROW;
+  localparam int DONE_N = (DONE > 0) ? DONE : 1;
+  localparam int AHEAD_N = (AHEAD > 0) ? AHEAD : 1;
 
   typedef logic [INDEX_W-1:0] index_t;
   typedef nks_side_t side_t;
+
+  typedef struct packed {
+    sym_t [DONE_N-1:0] sym;
+    sval_t [AHEAD_N-1:0] s;
+  } payload_t;
 
   typedef struct packed {
     logic dead;
@@ -52,12 +64,6 @@ module nks_merge_bank #(
     logic lower;
   } count_t;
 
-  typedef struct packed {
-    walk_t walk;
-    wide_t step;
-    sym_t  max_sym;
-  } head_t;
-
   typedef enum logic [1:0] {
     BANK_IDLE,
     BANK_FILL,
@@ -65,49 +71,25 @@ module nks_merge_bank #(
     BANK_RETIRE
   } bank_state_e;
 
-  function automatic wide_t clamp_wide(logic [SUM_W-1:0] sum);
-    return (sum >= SUM_W'(WIDE_SAT)) ? WIDE_SAT : sum[WIDE_W-1:0];
-  endfunction
-
   // A child is saturated once its metric is METRIC_MAX, which starts 64 below
   // WIDE_SAT, so the test is on the metric and not on the clamp.
   function automatic logic saturated(wide_t w);
     return wide_metric(w) == METRIC_MAX;
   endfunction
 
-  // side head after a given number of hops, from the expand fields
-  function automatic side_t side_ahead(side_t side, wide_t step, sym_t limit, logic upward,
-                                       int unsigned hops);
-    side_t ahead;
-    logic [SUM_W-1:0] w;
-    logic [SUM_W-1:0] diff;
-    sym_t stride;
-    stride = upward ? sym_t'(2) : sym_t'(-2);
-    w = SUM_W'(side.w);
-    diff = SUM_W'(side.diff);
-    ahead = side;
-    if (hops >= 1) begin
-      w = w + SUM_W'(side.diff);
-      diff = diff + SUM_W'(step);
-      ahead.live = ahead.live && (ahead.sym != limit);
-      ahead.sym = ahead.sym + stride;
-    end
-    if (hops >= 2) begin
-      w = SUM_W'(side.w) + (SUM_W'(side.diff) << 1) + SUM_W'(step);
-      diff = SUM_W'(side.diff) + (SUM_W'(step) << 1);
-      ahead.live = ahead.live && (ahead.sym != limit);
-      ahead.sym = ahead.sym + stride;
-    end
-    ahead.w = clamp_wide(w);
-    ahead.diff = clamp_wide(diff);
-    return ahead;
+  // symbol and liveness of a side one child further on
+  function automatic side_t side_hop(side_t side, sym_t limit, logic upward);
+    side_t next;
+    next = side;
+    next.live = side.live && (side.sym != limit);
+    next.sym = upward ? side.sym + sym_t'(2) : side.sym - sym_t'(2);
+    return next;
   endfunction
 
   // one hop along a stored side
   function automatic side_t side_next(side_t side, wide_t step, sym_t limit, logic upward);
     side_t next;
-    next.live = side.live && (side.sym != limit);
-    next.sym = upward ? side.sym + sym_t'(2) : side.sym - sym_t'(2);
+    next = side_hop(side, limit, upward);
     next.w = wide_add(side.w, side.diff);
     next.diff = wide_add(side.diff, step);
     return next;
@@ -138,56 +120,49 @@ module nks_merge_bank #(
     return (!lo_live || saturated(lo_w)) && (!hi_live || saturated(hi_w));
   endfunction
 
-  // first child goes to the frontier, the second is precomputed and the
-  // sides are left at the third
-  function automatic walk_t walk_start(logic live, metric_t key, logic key_lo, side_t lo, side_t hi,
-                                       wide_t step, sym_t max_sym);
+  // The first child goes to the frontier and the second is taken from expand
+  // with its metric, so only symbols are worked out here. The sides are left
+  // at the third child, whose sums expand has formed.
+  function automatic walk_t walk_start(logic live, metric_t key, logic key_lo, metric_t second,
+                                       logic second_lo, side_t lo, side_t hi, sym_t max_sym);
     walk_t walk;
     side_t lo0, lo1, lo2, hi0, hi1, hi2;
     side_t lo_rest, hi_rest, lo_after, hi_after;
-    logic   lower_second;
     count_t count;
-    lo0 = side_ahead(lo, step, -max_sym, 1'b0, 0);
-    lo1 = side_ahead(lo, step, -max_sym, 1'b0, 1);
-    lo2 = side_ahead(lo, step, -max_sym, 1'b0, 2);
-    hi0 = side_ahead(hi, step, max_sym, 1'b1, 0);
-    hi1 = side_ahead(hi, step, max_sym, 1'b1, 1);
-    hi2 = side_ahead(hi, step, max_sym, 1'b1, 2);
-
-    // The second child is chosen on the unclamped sums, in parallel with the
-    // clamps. Where both clamp the symbol counter takes over, so the choice
-    // there does not matter.
-    if (key_lo) begin
-      lower_second = lo1.live && (!hi0.live || SUM_W'(lo.w) + SUM_W'(lo.diff) <= SUM_W'(hi.w));
-    end else begin
-      lower_second = lo0.live && (!hi1.live || SUM_W'(lo.w) <= SUM_W'(hi.w) + SUM_W'(hi.diff));
-    end
+    lo0 = lo;
+    hi0 = hi;
+    lo1 = side_hop(lo0, -max_sym, 1'b0);
+    lo2 = side_hop(lo1, -max_sym, 1'b0);
+    hi1 = side_hop(hi0, max_sym, 1'b1);
+    hi2 = side_hop(hi1, max_sym, 1'b1);
 
     if (key_lo) begin
-      walk.sym = lo.sym;
+      walk.sym = lo0.sym;
       lo_rest  = lo1;
       hi_rest  = hi0;
       lo_after = lo2;
       hi_after = hi1;
     end else begin
-      walk.sym = hi.sym;
+      walk.sym = hi0.sym;
       lo_rest  = lo0;
       hi_rest  = hi1;
       lo_after = lo1;
       hi_after = hi2;
     end
 
-    // Side sums and differences are read only while the walk is neither
-    // saturated nor finished, so they are chosen on the unclamped sums alone.
-    // When both remaining heads are saturated the chosen next metric is
-    // already METRIC_MAX, so the late saturation test steers only the symbols.
     walk.sat = 1'b0;
     walk.next_live = lo_rest.live || hi_rest.live;
-    walk.next_metric = METRIC_MAX;
+    walk.next_metric = second;
     walk.next_sym = '0;
-    walk.lo = lower_second ? lo_after : lo_rest;
-    walk.hi = lower_second ? hi_rest : hi_after;
+    walk.lo = second_lo ? lo_after : lo_rest;
+    walk.hi = second_lo ? hi_rest : hi_after;
+    walk.lo.w = lo.w;
+    walk.lo.diff = lo.diff;
+    walk.hi.w = hi.w;
+    walk.hi.diff = hi.diff;
 
+    // Every child from the first or the second on is saturated. The walk then
+    // counts symbols, and the sums are never read again.
     if (key == METRIC_MAX) begin
       walk.sat = 1'b1;
       walk.sym = lo0.live ? -max_sym : hi0.sym;
@@ -198,18 +173,15 @@ module nks_merge_bank #(
       walk.lo.sym = lo0.sym;
       walk.hi.live = hi0.live;
       walk.hi.sym = hi0.sym;
+    end else if (walk.next_live && second == METRIC_MAX) begin
+      walk.sat = 1'b1;
+      walk.next_sym = lo_rest.live ? -max_sym : hi_rest.sym;
+      walk.lo.live = lo_rest.live;
+      walk.lo.sym = lo_rest.sym;
+      walk.hi.live = hi_rest.live;
+      walk.hi.sym = hi_rest.sym;
     end else if (walk.next_live) begin
-      walk.next_metric = wide_metric(lower_second ? lo_rest.w : hi_rest.w);
-      if (all_saturated(lo_rest.live, lo_rest.w, hi_rest.live, hi_rest.w)) begin
-        walk.sat = 1'b1;
-        walk.next_sym = lo_rest.live ? -max_sym : hi_rest.sym;
-        walk.lo.live = lo_rest.live;
-        walk.lo.sym = lo_rest.sym;
-        walk.hi.live = hi_rest.live;
-        walk.hi.sym = hi_rest.sym;
-      end else begin
-        walk.next_sym = lower_second ? lo_rest.sym : hi_rest.sym;
-      end
+      walk.next_sym = second_lo ? lo_rest.sym : hi_rest.sym;
     end
 
     // an empty slot must never come back from the tail
@@ -219,6 +191,22 @@ module nks_merge_bank #(
       walk.next_metric = METRIC_MAX;
     end
     return walk;
+  endfunction
+
+  function automatic payload_t payload_trim(sym_t [MAX_LEVELS-1:0] sym, sval_t [MAX_LEVELS-1:0] s);
+    payload_t payload;
+    payload = '0;
+    for (int k = 0; k < DONE; k++) payload.sym[k] = sym[ROW+1+k];
+    for (int i = 0; i < AHEAD; i++) payload.s[i] = s[i];
+    return payload;
+  endfunction
+
+  function automatic node_t payload_node(payload_t payload);
+    node_t node;
+    node = '0;
+    for (int k = 0; k < DONE; k++) node.sym[ROW+1+k] = payload.sym[k];
+    for (int i = 0; i < AHEAD; i++) node.s[i] = payload.s[i];
+    return node;
   endfunction
 
   // the precomputed child enters the frontier and the one after it is chosen
@@ -265,9 +253,11 @@ module nks_merge_bank #(
   key_t entry_q[FILL];
   key_t entry_d[FILL];
   walk_t walk_q[FILL];
-  wide_t step_q[FILL];
-  sym_t max_sym_q[FILL];
-  node_t payload_q[FILL];
+  payload_t payload_q[FILL];
+
+  // the row's step and size are the same for every parent of a vector
+  wide_t step_q;
+  sym_t max_sym_q;
 
   logic fill_valid;
   logic [RANK_W-1:0] fill_rank;
@@ -283,9 +273,7 @@ module nks_merge_bank #(
   walk_t walk_head;
   walk_t walk_fill;
   walk_t walk_next;
-  wide_t step_head;
-  sym_t max_sym_head;
-  node_t payload_head;
+  payload_t payload_head;
   key_t retire_key;
   key_t fill_key;
   logic [FILL-1:0] retire_smaller;
@@ -343,29 +331,24 @@ module nks_merge_bank #(
   // retire loop reads no 16:1 mux. The next head is the second entry, read
   // here one cycle early, or the head itself re-entering.
   if (FILL > 1) begin : g_read
-    head_t  head_q;
-    head_t  head_d;
-    head_t  second;
+    walk_t  head_q;
+    walk_t  head_d;
+    walk_t  second;
     index_t second_index;
     logic   second_wins;
 
     assign payload_head = payload_q[head_index];
     assign second_index = index_t'(entry_q[1].rank);
-    assign second.walk = walk_q[second_index];
-    assign second.step = step_q[second_index];
-    assign second.max_sym = max_sym_q[second_index];
+    assign second = walk_q[second_index];
 
     assign second_wins = retire_smaller[1];
 
     always_comb begin
       head_d = head_q;
       if (retiring) begin
-        head_d.walk = walk_next;
-        if (second_wins) head_d = second;
+        head_d = second_wins ? second : walk_next;
       end else if (filling && !fill_before[0]) begin
-        head_d.walk = walk_fill;
-        head_d.step = fill_kids.step;
-        head_d.max_sym = fill_kids.max_sym;
+        head_d = walk_fill;
       end
     end
 
@@ -373,14 +356,10 @@ module nks_merge_bank #(
       head_q <= head_d;
     end
 
-    assign walk_head = head_q.walk;
-    assign step_head = head_q.step;
-    assign max_sym_head = head_q.max_sym;
+    assign walk_head = head_q;
   end else begin : g_read_single
     assign payload_head = payload_q[0];
     assign walk_head = walk_q[0];
-    assign step_head = step_q[0];
-    assign max_sym_head = max_sym_q[0];
   end
 
   // sequencing
@@ -421,7 +400,7 @@ module nks_merge_bank #(
     retire_key.metric = walk_head.next_metric;
     retire_key.rank = entry_q[0].rank;
     fill_key.dead = !fill_kids.node.live;
-    fill_key.metric = fill_kids.node.live ? fill_kids.key : METRIC_MAX;
+    fill_key.metric = fill_kids.key;
     fill_key.rank = fill_rank;
     occupied = (fill_rank == '0) ? '0 : occupied_q;
     for (int i = 0; i < FILL; i++) begin
@@ -474,19 +453,20 @@ module nks_merge_bank #(
       fill_kids.node.live,
       fill_kids.key,
       fill_kids.key_lo,
+      fill_kids.second,
+      fill_kids.second_lo,
       fill_kids.lo,
       fill_kids.hi,
-      fill_kids.step,
       fill_kids.max_sym
   );
-  assign walk_next = walk_step(walk_head, step_head, max_sym_head);
+  assign walk_next = walk_step(walk_head, step_q, max_sym_q);
 
   always_ff @(posedge clk) begin
     if (filling) begin
       walk_q[fill_index] <= walk_fill;
-      step_q[fill_index] <= fill_kids.step;
-      max_sym_q[fill_index] <= fill_kids.max_sym;
-      payload_q[fill_index] <= fill_kids.node;
+      step_q <= fill_kids.step;
+      max_sym_q <= fill_kids.max_sym;
+      payload_q[fill_index] <= payload_trim(fill_kids.node.sym, fill_kids.node.s);
     end else if (retiring) begin
       walk_q[head_index] <= walk_next;
     end
@@ -494,7 +474,7 @@ module nks_merge_bank #(
 
   // survivor
   always_comb begin
-    node_o = payload_head;
+    node_o = payload_node(payload_head);
     node_o.valid = retiring;
     node_o.first = retiring && (slot_q == '0);
     node_o.live = retiring && !entry_q[0].dead && !tok_q.err &&
@@ -530,6 +510,27 @@ module nks_merge_bank #(
     fill_valid && fill_rank != '0 |-> occupied_q == FILL'((1 << fill_rank) - 1))
   else $error("fill slot out of order");
 
+  a_burst_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_valid && fill_rank != '0 |-> fill_kids.step == step_q && fill_kids.max_sym == max_sym_q)
+  else $error("row step or size changed within a vector");
+
+  a_empty_key :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_valid && !fill_kids.node.live |-> fill_kids.key == METRIC_MAX)
+  else $error("metric given for an empty slot");
+
+  a_second_after_key :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_valid && fill_kids.node.live |-> fill_kids.second >= fill_kids.key)
+  else $error("second child of a parent below its first");
+
+  a_second_absent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_valid && fill_kids.node.live && fill_kids.key != METRIC_MAX && !walk_fill.next_live |->
+        fill_kids.second == METRIC_MAX)
+  else $error("metric given for a second child that does not exist");
+
   a_token_free :
   assert property (@(posedge clk) disable iff (!rst_n) tok_valid_i |-> !held_q)
   else $error("token while the bank holds one");
@@ -551,7 +552,7 @@ module nks_merge_bank #(
   a_sides_clamped :
   assert property (@(posedge clk) disable iff (!rst_n)
     retiring |-> walk_head.lo.w <= WIDE_SAT && walk_head.lo.diff <= WIDE_SAT &&
-        walk_head.hi.w <= WIDE_SAT && walk_head.hi.diff <= WIDE_SAT && step_head <= WIDE_SAT)
+        walk_head.hi.w <= WIDE_SAT && walk_head.hi.diff <= WIDE_SAT && step_q <= WIDE_SAT)
   else $error("side sum above the saturation point");
 
   a_head_grows :

@@ -19,6 +19,9 @@
 #ifndef ROW
 #define ROW 0
 #endif
+#ifndef BUILD_LEVELS
+#define BUILD_LEVELS 8
+#endif
 
 namespace {
 
@@ -51,6 +54,8 @@ struct Parent {
   int32_t s[LEVELS] = {};
   uint32_t key = 0;
   bool key_lo = false;
+  uint32_t second = METRIC_MAX;
+  bool second_lo = false;
   Side lo;
   Side hi;
   uint32_t step = 0;
@@ -100,16 +105,30 @@ uint32_t side_wide(const Parent& p, int sym) {
 
 uint32_t random_wide(std::mt19937_64& rng) { return static_cast<uint32_t>(rng() % (WIDE_SAT + 1ull)); }
 
-// expand fields as the contract defines them
+// wide sum and difference of one side's child, random where the contract
+// leaves them open
+void set_side_sums(const Parent& p, Side& side, int sym, int stride, std::mt19937_64& rng) {
+  side.w = random_wide(rng);
+  side.diff = random_wide(rng);
+  if (!side.live || sym < -p.max_sym || sym > p.max_sym) return;
+  side.w = side_wide(p, sym);
+  if (sym + stride >= -p.max_sym && sym + stride <= p.max_sym)
+    side.diff = clamp_wide(square_error(p, sym + stride) - square_error(p, sym));
+}
+
+// expand fields as the contract defines them: the first two children of the
+// parent, and per side its head and the sums of its first child after those two
 void make_kids(Parent& p, std::mt19937_64& rng) {
   p.lo = Side{};
   p.hi = Side{};
   p.step = clamp_wide(8 * p.r * p.r);
+  p.second = METRIC_MAX;
+  p.second_lo = false;
   if (p.bits == 0) {
-    p.lo = Side{true, 0, p.metric == METRIC_MAX ? WIDE_SAT : p.metric << METRIC_SHIFT, WIDE_SAT};
+    p.lo = Side{true, 0, random_wide(rng), random_wide(rng)};
     p.hi = Side{false, static_cast<int>(rng() % 31) - 15, random_wide(rng), random_wide(rng)};
     p.max_sym = 0;
-    p.key = p.metric;
+    p.key = p.live ? p.metric : METRIC_MAX;
     p.key_lo = true;
     return;
   }
@@ -120,30 +139,42 @@ void make_kids(Parent& p, std::mt19937_64& rng) {
     if (p.r * s <= p.b) lo_head = s;
     if (p.r * s > p.b && hi_head > p.max_sym) hi_head = s;
   }
-  // the difference past an edge is never read, so it is random
-  if (lo_head >= -p.max_sym) {
-    p.lo.live = true;
-    p.lo.sym = lo_head;
-    p.lo.w = side_wide(p, lo_head);
-    p.lo.diff = lo_head - 2 >= -p.max_sym
-                    ? clamp_wide(square_error(p, lo_head - 2) - square_error(p, lo_head))
-                    : random_wide(rng);
-  } else {
-    p.lo = Side{false, static_cast<int>(rng() % 31) - 15, random_wide(rng), random_wide(rng)};
+  p.lo.live = lo_head >= -p.max_sym;
+  p.lo.sym = p.lo.live ? lo_head : static_cast<int>(rng() % 31) - 15;
+  p.hi.live = hi_head <= p.max_sym;
+  p.hi.sym = p.hi.live ? hi_head : static_cast<int>(rng() % 31) - 15;
+
+  // zig-zag over the two sides, lower side on exact ties
+  int lo_next = lo_head;
+  int hi_next = hi_head;
+  auto take = [&](bool& from_lo) {
+    bool lo_ok = p.lo.live && lo_next >= -p.max_sym;
+    bool hi_ok = p.hi.live && hi_next <= p.max_sym;
+    if (!lo_ok && !hi_ok) return false;
+    from_lo = lo_ok && (!hi_ok || square_error(p, lo_next) <= square_error(p, hi_next));
+    if (from_lo)
+      lo_next -= 2;
+    else
+      hi_next += 2;
+    return true;
+  };
+  take(p.key_lo);
+  p.key = child_metric(p, p.key_lo ? lo_head : hi_head);
+  int second_sym = 0;
+  bool second_lo = false;
+  if (take(second_lo)) {
+    second_sym = second_lo ? lo_next + 2 : hi_next - 2;
+    p.second = child_metric(p, second_sym);
+    p.second_lo = second_lo;
   }
-  if (hi_head <= p.max_sym) {
-    p.hi.live = true;
-    p.hi.sym = hi_head;
-    p.hi.w = side_wide(p, hi_head);
-    p.hi.diff = hi_head + 2 <= p.max_sym
-                    ? clamp_wide(square_error(p, hi_head + 2) - square_error(p, hi_head))
-                    : random_wide(rng);
-  } else {
-    p.hi = Side{false, static_cast<int>(rng() % 31) - 15, random_wide(rng), random_wide(rng)};
+  set_side_sums(p, p.lo, lo_next, -2, rng);
+  set_side_sums(p, p.hi, hi_next, 2, rng);
+
+  // an empty slot carries no metric
+  if (!p.live) {
+    p.key = METRIC_MAX;
+    p.second = METRIC_MAX;
   }
-  p.key_lo = p.lo.live &&
-             (!p.hi.live || square_error(p, p.lo.sym) <= square_error(p, p.hi.sym));
-  p.key = child_metric(p, p.key_lo ? p.lo.sym : p.hi.sym);
 }
 
 // every child of every live parent, in candidate order
@@ -191,15 +222,16 @@ Vector make_vector(std::mt19937_64& rng, int vid) {
   if (scenario == SATURATE) diag = uniform(rng, 4800, R_MAX);
   if (scenario == EXHAUST) bits = 1;
   if (scenario == PASS) bits = 0;
+  // every parent of a vector shares its row, and so its diagonal and size
+  if (scenario == MIXED) {
+    bits = static_cast<int>(rng() % 5);
+    diag = uniform(rng, R_MIN, R_MAX);
+  }
 
   for (int r = 0; r < FILL; ++r) {
     Parent p;
     p.bits = bits;
     p.r = diag;
-    if (scenario == MIXED) {
-      p.bits = static_cast<int>(rng() % 5);
-      p.r = uniform(rng, R_MIN, R_MAX);
-    }
     int max_sym = p.bits ? (1 << p.bits) - 1 : 0;
     p.live = (rng() % 10) != 0;
     if (scenario == SPARSE || scenario == EXHAUST) p.live = (rng() % 4) == 0;
@@ -480,6 +512,8 @@ int main(int argc, char** argv) {
       set_bits(top->in_s.data(), S_W * j, S_W, static_cast<uint64_t>(p.s[j]));
     top->in_key = p.key;
     top->in_key_lo = p.key_lo;
+    top->in_second = p.second;
+    top->in_second_lo = p.second_lo;
     top->lo_live = p.lo.live;
     top->lo_sym = p.lo.sym & 31;
     top->lo_w = p.lo.w;
@@ -530,12 +564,14 @@ int main(int argc, char** argv) {
         const Child& c = v.expect[r];
         const Parent& parent = v.parents[c.rank];
         if (top->out_metric != c.metric) report(cyc, out.vector, "metric", top->out_metric, c.metric);
+        // the survivor keeps the symbols of decided rows and the values of rows ahead
         for (int j = 0; j < LEVELS; ++j) {
-          int want = j == ROW ? c.sym : parent.sym[j];
+          int want = j == ROW ? c.sym : (j > ROW && j < BUILD_LEVELS) ? parent.sym[j] : 0;
           int got = static_cast<int>(sign_extend((top->out_sym >> (SYM_W * j)) & 31, SYM_W));
           if (got != want) report(cyc, out.vector, "sym", got & 31, want & 31);
+          int64_t want_s = j < ROW ? parent.s[j] : 0;
           int64_t s = sign_extend(get_bits(top->out_s.data(), S_W * j, S_W), S_W);
-          if (s != parent.s[j]) report(cyc, out.vector, "payload s", s, parent.s[j]);
+          if (s != want_s) report(cyc, out.vector, "payload s", s, want_s);
         }
         if (c.metric == METRIC_MAX) ++saturated_out;
         if (r > 0 && v.expect[r - 1].metric == c.metric && v.expect[r - 1].rank != c.rank)
