@@ -40,11 +40,16 @@ def figure(path, pattern):
 # one endpoint a line, as synthesis writes them
 def endpoints(path):
     count = 0
+    empty = False
     for line in read(path).splitlines():
         if line.startswith("Endpoint "):
             count += 1
+        elif line.strip() == "no path is found":
+            empty = True
         elif line.strip() and not line.startswith("generated-by"):
             fail(f"{path} has an unparsed line: {line}")
+    if empty and count:
+        fail(f"{path} lists endpoints and also reports no path")
     return count
 
 
