@@ -11,6 +11,7 @@ module nks_cancel
     input logic clk,
     input logic rst_n,
     input node_t node_i,
+    input logic [MAX_LEVELS-1:0][NUM_MULT-1:0] sym_hot_i,
     input tok_t tok_i,
     input ann_t ann_i,
     input tab_t tab_i[SLOTS],
@@ -22,8 +23,23 @@ module nks_cancel
 
   localparam int MAG_W = SYM_W - 1;
   localparam int PARTS = 3;
-  localparam int CARRY_W = $clog2(PARTS * CANCEL_TERMS + 2);
+  localparam int OPERANDS = 2 + PARTS * CANCEL_TERMS;
+  localparam int GROUPS = OPERANDS / 3;
   localparam nks_terms_t TERMS = cancel_terms(CFG.levels, ROW);
+
+  // rows whose one-hot symbol is read
+  function automatic logic [MAX_LEVELS-1:0] hot_rows();
+    hot_rows = '0;
+    hot_rows[ROW] = 1'b1;
+    for (int t = 0; t < CANCEL_TERMS; t++) begin
+      if (TERMS[t].used) hot_rows[TERMS[t].source] = 1'b1;
+    end
+  endfunction
+
+  localparam logic [MAX_LEVELS-1:0] HOT_READ = hot_rows();
+
+  typedef logic [NUM_MULT-1:0] hot_t;
+  typedef sval_t [OPERANDS-1:0] operands_t;
 
   typedef struct packed {
     logic active;
@@ -83,6 +99,84 @@ module nks_cancel
     return parts;
   endfunction
 
+  // the same for any symbol, as an and-or of the constant cases over the one-hot bits
+  function automatic parts_t selected_product(rval_t r, hot_t hot);
+    parts_t selected;
+    selected = '0;
+    for (int k = 0; k < NUM_MULT; k++) begin
+      selected |= hot[k] ? negated_product(r, sym_t'(2 * k - MAX_SYM)) : '0;
+    end
+    return selected;
+  endfunction
+
+  // Kogge-Stone carries, written out because synthesis built the plain sum here as a ripple
+  // chain, the longer half of the path from the new symbol.
+  function automatic sval_t prefix_add(sval_t a, sval_t b, logic carry_in);
+    logic [S_W-1:0] carry_generate;
+    logic [S_W-1:0] carry_propagate;
+    logic [S_W-1:0] half_sum;
+    half_sum = a ^ b;
+    carry_generate = a & b;
+    carry_propagate = half_sum;
+    carry_generate[0] = carry_generate[0] | (carry_propagate[0] & carry_in);
+    for (int span = 1; span < S_W; span = 2 * span) begin
+      for (int bit_index = S_W - 1; bit_index >= span; bit_index--) begin
+        carry_generate[bit_index] = carry_generate[bit_index] |
+            (carry_propagate[bit_index] & carry_generate[bit_index-span]);
+        carry_propagate[bit_index] = carry_propagate[bit_index] & carry_propagate[bit_index-span];
+      end
+    end
+    return half_sum ^ {carry_generate[S_W-2:0], carry_in};
+  endfunction
+
+  // Carry-save reduction of the first count operands, then one carry-propagate add. Every
+  // compressor leaves bit 0 of its carry word free for one owed carry, and the final add takes
+  // the last one, because a row owes exactly one carry fewer than it has operands.
+  function automatic sval_t carry_save_sum(operands_t operand, logic [OPERANDS-1:0] owed,
+                                           int count);
+    operands_t next;
+    sval_t a;
+    sval_t b;
+    sval_t c;
+    int width;
+    int consumed;
+    int placed;
+    int taken;
+    width = count;
+    taken = 0;
+
+    for (int level = 0; level < OPERANDS; level++) begin
+      if (width > 2) begin
+        next = '0;
+        consumed = 0;
+        placed = 0;
+        for (int group = 0; group < GROUPS; group++) begin
+          if (consumed + 2 < width) begin
+            a = operand[3*group];
+            b = operand[3*group+1];
+            c = operand[3*group+2];
+            next[placed] = a ^ b ^ c;
+            next[placed+1] = ((a & b) | (a & c) | (b & c)) << 1;
+            next[placed+1][0] = owed[taken];
+            taken++;
+            consumed += 3;
+            placed += 2;
+          end
+        end
+        for (int rest = 0; rest < OPERANDS; rest++) begin
+          if (rest >= consumed && rest < width) begin
+            next[placed] = operand[rest];
+            placed++;
+          end
+        end
+        operand = next;
+        width   = placed;
+      end
+    end
+
+    return prefix_add(operand[0], operand[1], owed[taken]);
+  endfunction
+
   // table slice of the burst, latched from the announcement
   terms_t terms_in;
   terms_t terms_q;
@@ -98,26 +192,17 @@ module nks_cancel
     if (ann_i.valid) terms_q <= terms_in;
   end
 
-  // decided symbol
-  sym_t sym;
-  logic negative;
-  logic [MAG_W-1:0] mag;
-
-  assign sym = node_i.sym[ROW];
-  assign negative = sym[SYM_W-1];
-  assign mag = magnitude(sym);
-
   // next row from the sub-diagonal multiples
   sval_t next_value;
   logic  next_carry;
 
   always_comb begin
     next_value = '0;
-    next_carry = 1'b0;
-    if (sym != '0) begin
-      next_value = negative ? S_W'(terms_q.sub[mag[MAG_W-1:1]]) : ~S_W'(terms_q.sub[mag[MAG_W-1:1]]);
-      next_carry = !negative;
+    for (int k = 0; k < NUM_ODD; k++) begin
+      next_value |= sym_hot_i[ROW][NUM_ODD-1-k] ? S_W'(terms_q.sub[k]) : '0;
+      next_value |= sym_hot_i[ROW][NUM_ODD+k] ? ~S_W'(terms_q.sub[k]) : '0;
     end
+    next_carry = |sym_hot_i[ROW][NUM_MULT-1:NUM_ODD];
   end
 
   // scheduled product terms
@@ -126,35 +211,41 @@ module nks_cancel
   always_comb begin
     for (int t = 0; t < CANCEL_TERMS; t++) begin
       parts[t] = '0;
-      if (TERMS[t].used) parts[t] = negated_product(terms_q.entry[t], node_i.sym[TERMS[t].source]);
+      if (TERMS[t].used) parts[t] = selected_product(terms_q.entry[t], sym_hot_i[TERMS[t].source]);
     end
   end
 
-  // one adder tree per row
+  // one carry-save tree per row
   node_t node_d;
-  sval_t sum;
-  logic [CARRY_W-1:0] carries;
+  operands_t operand;
+  logic [OPERANDS-1:0] owed;
+  int count;
 
   always_comb begin
     node_d = node_i;
-    sum = '0;
-    carries = '0;
+    operand = '0;
+    owed = '0;
+    count = 0;
     for (int i = 0; i < ROW; i++) begin
-      sum = node_i.s[i];
-      carries = '0;
+      operand = '0;
+      owed = '0;
+      operand[0] = node_i.s[i];
+      count = 1;
       if (i == ROW - 1) begin
-        sum += next_value;
-        carries += CARRY_W'(next_carry);
+        operand[count] = next_value;
+        owed[count-1]  = next_carry;
+        count++;
       end
       for (int t = 0; t < CANCEL_TERMS; t++) begin
         if (TERMS[t].used && int'(TERMS[t].target) == i) begin
           for (int p = 0; p < PARTS; p++) begin
-            sum += parts[t].value[p];
-            carries += CARRY_W'(parts[t].carry[p]);
+            operand[count] = parts[t].value[p];
+            owed[count-1]  = parts[t].carry[p];
+            count++;
           end
         end
       end
-      if (node_i.live) node_d.s[i] = sum + S_W'(carries);
+      if (node_i.live) node_d.s[i] = carry_save_sum(operand, owed, count);
     end
   end
 
@@ -201,6 +292,9 @@ module nks_cancel
     for (int t = 0; t < CANCEL_TERMS; t++) begin
       if (!TERMS[t].used) unused ^= ^terms_q.entry[t];
     end
+    for (int row = 0; row < MAX_LEVELS; row++) begin
+      if (!HOT_READ[row]) unused ^= ^sym_hot_i[row];
+    end
   end
 
 `ifndef SYNTHESIS
@@ -219,6 +313,20 @@ module nks_cancel
   logic [SLOT_W-1:0] burst_slot;
   logic burst_err;
   terms_t terms_tok;
+  sym_t sym;
+  logic [MAG_W-1:0] mag;
+  logic [MAX_LEVELS-1:0][NUM_MULT-1:0] sym_hot;
+
+  assign sym = node_i.sym[ROW];
+  assign mag = magnitude(sym);
+
+  always_comb begin
+    for (int row = 0; row < MAX_LEVELS; row++) begin
+      for (int k = 0; k < NUM_MULT; k++) begin
+        sym_hot[row][k] = (node_i.sym[row] == sym_t'(2 * k - MAX_SYM));
+      end
+    end
+  end
 
   assign in_next = node_i.valid && !node_i.first;
   assign burst_slot = tok_i.valid ? tok_i.slot : tok_q.slot;
@@ -265,10 +373,12 @@ module nks_cancel
   a_slot_rank :
   assert property (in_next |-> in_rank_prev == $past(node_i.rank));
 
-  // symbol in range, zero on a pass-through row
+  // symbol in range, zero on a pass-through row, and its one-hot copies
   a_sym_range :
   assert property (node_i.valid && node_i.live |->
       (terms_q.active ? sym[0] && int'(mag) < (1 << terms_q.mod) : sym == '0));
+  a_sym_hot :
+  assert property (node_i.valid |-> sym_hot_i == sym_hot);
 
   // output stream
   a_out_tok_first :

@@ -50,6 +50,7 @@ module nks_lane #(
     tok_t kids_tok;
     tok_t merge_tok_in;
     node_t survivor;
+    logic [nks_pkg::MAX_LEVELS-1:0][nks_pkg::NUM_MULT-1:0] survivor_hot;
     tok_t survivor_tok;
     ann_t survivor_ann;
 
@@ -102,6 +103,7 @@ module nks_lane #(
         .kids_i(kids),
         .tok_i(merge_tok_in),
         .node_o(survivor),
+        .sym_hot_o(survivor_hot),
         .tok_o(survivor_tok),
         .ann_o(survivor_ann)
     );
@@ -133,6 +135,7 @@ module nks_lane #(
           .clk(clk),
           .rst_n(rst_n),
           .node_i(survivor),
+          .sym_hot_i(survivor_hot),
           .tok_i(survivor_tok),
           .ann_i(survivor_ann),
           .tab_i(row_tab),
@@ -142,9 +145,12 @@ module nks_lane #(
           .ann_o(level_ann[level])
       );
     end else begin : g_last
+      logic unused;
+
       assign node_o = survivor;
       assign tok_o  = survivor_tok;
       assign ann_o  = survivor_ann;
+      assign unused = ^survivor_hot;
     end
 
 `ifndef SYNTHESIS

@@ -7,13 +7,14 @@ module nks_merge #(
     parameter type tok_t = nks_pkg::nks_tok_t,
     parameter type ann_t = nks_pkg::nks_ann_t
 ) (
-    input  logic  clk,
-    input  logic  rst_n,
-    input  kids_t kids_i,
-    input  tok_t  tok_i,
+    input logic clk,
+    input logic rst_n,
+    input kids_t kids_i,
+    input tok_t tok_i,
     output node_t node_o,
-    output tok_t  tok_o,
-    output ann_t  ann_o
+    output logic [nks_pkg::MAX_LEVELS-1:0][nks_pkg::NUM_MULT-1:0] sym_hot_o,
+    output tok_t tok_o,
+    output ann_t ann_o
 );
 
   import nks_pkg::*;
@@ -104,9 +105,22 @@ module nks_merge #(
     end
   end
 
+  // Every symbol is also kept one-hot (bit k for symbol 2k - MAX_SYM, no bit
+  // for zero). The cancel unit selects its multiples from these bits instead of
+  // decoding the new symbol behind its fan-out.
+  node_t out_node_d;
+  logic [MAX_LEVELS-1:0][NUM_MULT-1:0] out_hot_q;
+
+  assign out_node_d = bank_retire[1] ? bank_node[1] : bank_node[0];
+
   always_ff @(posedge clk) begin
-    out_node_q <= bank_retire[1] ? bank_node[1] : bank_node[0];
+    out_node_q <= out_node_d;
     out_tok_q  <= bank_retire[1] ? bank_tok_out[1] : bank_tok_out[0];
+    for (int row = 0; row < MAX_LEVELS; row++) begin
+      for (int k = 0; k < NUM_MULT; k++) begin
+        out_hot_q[row][k] <= (out_node_d.sym[row] == sym_t'(2 * k - MAX_SYM));
+      end
+    end
   end
 
   always_comb begin
@@ -117,6 +131,8 @@ module nks_merge #(
     tok_o = out_tok_q;
     tok_o.valid = out_first_q;
   end
+
+  assign sym_hot_o = out_hot_q;
 
   // A bank's first retire cycle is one cycle ahead of the output register,
   // so the survivor burst is announced straight from the bank's token.
