@@ -182,7 +182,8 @@ module nks_merge_check
       .tok_i(tok),
       .node_o(node),
       .tok_o(node_tok),
-      .ann_o()
+      .ann_o(),
+      .sym_hot_o()
   );
 
   // survivor bursts

@@ -92,7 +92,8 @@ module merge_harness
       .tok_i (tok),
       .node_o(node),
       .tok_o (tok_out),
-      .ann_o ()
+      .ann_o (),
+      .sym_hot_o ()
   );
 
   assign out_valid = node.valid;
