@@ -154,6 +154,13 @@ more than two terms in one level, which limits each row's adder tree to eight
 operands. The package holds the table below (``cancel_terms``), and the lane
 checks it at elaboration.
 
+The merge unit's output register holds, beside each survivor, a one-hot copy
+of every row's symbol (one bit per odd symbol, none for zero). Cancel selects
+the sub-diagonal multiple and the shifted copies of each term by AND-OR over
+these bits, so no symbol decode or wide fan-out sits between the register and
+the adders. Each row's operands are summed in carry-save form, and one
+parallel-prefix adder per row ends the stage.
+
 .. list-table::
    :header-rows: 1
 
