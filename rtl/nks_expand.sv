@@ -72,6 +72,27 @@ module nks_expand
     return product;
   endfunction
 
+  // Unsigned a >= b from 4-bit group compares and one merge. Written out
+  // because synthesis chains full adders for a plain compare once it sees
+  // slack, and that chain alone uses half the slicer's cycle in the large build.
+  localparam int GROUP_W = 4;
+  localparam int GROUPS = (E_W + GROUP_W - 1) / GROUP_W;
+  localparam int KEY_W = GROUPS * GROUP_W;
+  localparam logic [E_W-2:0] DISTANT = 1 << (HEAD_W - 1);
+
+  function automatic logic at_least(logic [KEY_W-1:0] a, logic [KEY_W-1:0] b);
+    logic [GROUPS-1:0] greater;
+    logic [GROUPS-1:0] equal;
+    logic result;
+    for (int g = 0; g < GROUPS; g++) begin
+      greater[g] = a[g*GROUP_W+:GROUP_W] > b[g*GROUP_W+:GROUP_W];
+      equal[g]   = a[g*GROUP_W+:GROUP_W] == b[g*GROUP_W+:GROUP_W];
+    end
+    result = 1'b1;
+    for (int g = 0; g < GROUPS; g++) result = greater[g] || (equal[g] && result);
+    return result;
+  endfunction
+
   // only the unused difference past a constellation edge can be negative
   function automatic wide_t clamp_diff(diff_t value);
     return (value[DIFF_W-1] || value >= DIFF_W'(WIDE_SAT)) ? WIDE_SAT : value[WIDE_W-1:0];
@@ -94,23 +115,26 @@ module nks_expand
 
   // stage 1, slicer
   logic signed [E_W-1:0] b;
+  logic [E_W-1:0] b_key;
   logic signed [E_W-1:0] offset[POINTS];
   logic [POINTS-1:0] below;
-  logic [POINTS-1:0] fits;
+  logic [POINTS-1:0] far;
   logic [POINTS-1:0] in_range;
-  logic [POINTS-1:0] below_up;
-  logic [POINTS-1:0] in_range_up;
-  logic [POINTS-1:0] below_down;
-  logic [POINTS-1:0] in_range_down;
+  logic [POINTS-1:0] inner;
+  logic [POINTS-1:0] top_edge;
+  logic [POINTS-1:0] bottom_edge;
+  logic [POINTS-1:0] split;
+  logic [POINTS-1:0] lone_lo;
+  logic [POINTS-1:0] lone_hi;
   logic [POINTS-1:0] lo_head;
   logic [POINTS-1:0] hi_head;
+  logic [POINTS-1:0] select_a;
+  logic [POINTS-1:0] select_b;
   logic lo_any;
   logic hi_any;
   logic distant;
-  operand_t offset_lo;
-  operand_t offset_hi;
-  operand_t offset_lo_next;
-  operand_t offset_hi_next;
+  operand_t operand_a;
+  operand_t operand_b;
   sym_t sym_lo;
   sym_t sym_hi;
   sym_t max_sym;
@@ -121,45 +145,62 @@ module nks_expand
   // sign extended by hand, because one simulator zero-extends a cast element
   assign b = {node_i.s[ROW][S_W-1], node_i.s[ROW]};
 
-  // points are r * (2t - 15), so offset falls as t rises
+  // Points are r * (2t - 15), so offset falls as t rises. Each point is also
+  // compared with b by a comparator of its own, so the head select does not
+  // wait on the subtractors. Flipping the sign bit turns the signed compare
+  // into an unsigned one, and for a negative point b >= -p is taken as
+  // !(~b >= p), which needs no adder.
+  assign b_key = {~b[E_W-1], b[E_W-2:0]};
+
   always_comb begin
     for (int t = 0; t < POINTS; t++) begin
-      if (t >= NUM_ODD) offset[t] = b - $signed(E_W'(grid_q.point[t-NUM_ODD]));
-      else offset[t] = b + $signed(E_W'(grid_q.point[NUM_ODD-1-t]));
-      below[t] = !offset[t][E_W-1];
-      fits[t]  = &offset[t][E_W-1:HEAD_W-1] || !(|offset[t][E_W-1:HEAD_W-1]);
+      if (t >= NUM_ODD) begin
+        offset[t] = b - $signed(E_W'(grid_q.point[t-NUM_ODD]));
+        below[t] = at_least(b_key, {1'b1, (E_W - 1)'(grid_q.point[t-NUM_ODD])});
+        far[t] = at_least(b_key, {1'b1, (E_W - 1)'(grid_q.point[t-NUM_ODD]) + DISTANT});
+      end else begin
+        offset[t] = b + $signed(E_W'(grid_q.point[NUM_ODD-1-t]));
+        below[t] = !at_least(~b_key, {1'b1, (E_W - 1)'(grid_q.point[NUM_ODD-1-t])});
+        far[t] = at_least(~b_key, {1'b1, (E_W - 1)'(grid_q.point[NUM_ODD-1-t]) + DISTANT});
+      end
       if (t >= NUM_ODD) in_range[t] = (t - NUM_ODD) < (1 << (grid_q.mod - 1'b1));
       else in_range[t] = (NUM_ODD - 1 - t) < (1 << (grid_q.mod - 1'b1));
     end
   end
 
-  assign below_up = {1'b0, below[POINTS-1:1]};
-  assign in_range_up = {1'b0, in_range[POINTS-1:1]};
-  assign below_down = {below[POINTS-2:0], 1'b0};
-  assign in_range_down = {in_range[POINTS-2:0], 1'b0};
+  // constellation edges, from the latched size alone
+  assign inner = in_range & {1'b0, in_range[POINTS-1:1]};
+  assign top_edge = in_range & ~{1'b0, in_range[POINTS-1:1]};
+  assign bottom_edge = in_range & ~{in_range[POINTS-2:0], 1'b0};
 
-  assign lo_head = in_range & below & ~(in_range_up & below_up);
-  assign hi_head = in_range & ~below & ~(in_range_down & ~below_down);
+  // b between points t and t + 1, or beyond an edge with one side only
+  assign split = inner & below & ~{1'b0, below[POINTS-1:1]};
+  assign lone_lo = top_edge & below;
+  assign lone_hi = bottom_edge & ~below;
+
+  assign lo_head = split | lone_lo;
+  assign hi_head = {split[POINTS-2:0], 1'b0} | lone_hi;
   assign lo_any = |lo_head;
   assign hi_any = |hi_head;
 
-  // A lone side whose head is 2^15 or more away has e^2 >= WIDE_SAT, so it is
-  // saturated outright and the squarers stay at 18 bits.
-  assign distant = !(lo_any && hi_any) && |((lo_any ? lo_head : hi_head) & ~fits);
-
   // squarer operands are both heads, or one head and the next point on its side
+  assign select_a = split | lone_lo | lone_hi;
+  assign select_b = {split[POINTS-2:0], 1'b0} | {lone_hi[POINTS-2:0], 1'b0} |
+      {1'b0, lone_lo[POINTS-1:1]};
+
+  // A lone side whose head is 2^15 or more away has e^2 >= WIDE_SAT, so it is
+  // saturated outright and the squarers stay at 18 bits. Only the edge points
+  // need far, which is b >= p + 2^15 above and b < -(p + 2^15) below.
+  assign distant = |((lone_lo | lone_hi) & far);
+
   always_comb begin
-    offset_lo = '0;
-    offset_hi = '0;
-    offset_lo_next = '0;
-    offset_hi_next = '0;
+    operand_a = '0;
+    operand_b = '0;
     sym_lo = '0;
     sym_hi = '0;
     for (int t = 0; t < POINTS; t++) begin
-      offset_lo |= lo_head[t] ? operand_t'(offset[t]) : '0;
-      offset_hi |= hi_head[t] ? operand_t'(offset[t]) : '0;
-      if (t > 0) offset_lo_next |= lo_head[t] ? operand_t'(offset[t-1]) : '0;
-      if (t + 1 < POINTS) offset_hi_next |= hi_head[t] ? operand_t'(offset[t+1]) : '0;
+      operand_a |= select_a[t] ? operand_t'(offset[t]) : '0;
+      operand_b |= select_b[t] ? operand_t'(offset[t]) : '0;
       sym_lo |= lo_head[t] ? sym_t'(2 * t - (POINTS - 1)) : '0;
       sym_hi |= hi_head[t] ? sym_t'(2 * t - (POINTS - 1)) : '0;
     end
@@ -174,8 +215,8 @@ module nks_expand
     head_d.distant = distant;
     head_d.sym_lo = sym_lo;
     head_d.sym_hi = sym_hi;
-    head_d.operand_a = lo_any ? offset_lo : offset_hi;
-    head_d.operand_b = hi_any ? (lo_any ? offset_hi : offset_hi_next) : offset_lo_next;
+    head_d.operand_a = operand_a;
+    head_d.operand_b = operand_b;
     head_d.step = grid_q.step;
     head_d.max_sym = max_sym;
   end
@@ -535,6 +576,31 @@ module nks_expand
     for (int t = 0; t < NUM_ODD; t++) grid_tok.point[t] = tab_i[burst_slot].mult[2*t];
     grid_tok.step = tab_i[burst_slot].step;
   end
+
+  // slicer compares against the subtractors
+  logic [POINTS-1:0] below_by_sign;
+  logic [POINTS-1:0] far_by_offset;
+  logic [POINTS-1:0] lone;
+
+  always_comb begin
+    for (int t = 0; t < POINTS; t++) begin
+      below_by_sign[t] = !offset[t][E_W-1];
+      far_by_offset[t] = !(&offset[t][E_W-1:HEAD_W-1] || !(|offset[t][E_W-1:HEAD_W-1]));
+    end
+  end
+
+  assign lone = lone_lo | lone_hi;
+
+  a_below_sign :
+  assert property (node_i.valid |-> below == below_by_sign);
+  a_far_edge :
+  assert property (node_i.valid |-> (lone & far) == (lone & far_by_offset));
+  a_lo_head_onehot :
+  assert property (node_i.valid && grid_q.active |-> $onehot0(lo_head));
+  a_hi_head_onehot :
+  assert property (node_i.valid && grid_q.active |-> $onehot0(hi_head));
+  a_side_any :
+  assert property (node_i.valid && grid_q.active |-> lo_any || hi_any);
 
   // announcement a cycle ahead of slot 0
   a_ann_ahead :
