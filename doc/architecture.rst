@@ -30,7 +30,7 @@ Units
      - successive-cancellation pre-pass, Babai symbols, partial distances, C and thresholds; forms the root of the search
    * - nks_expand
      - 8 per lane
-     - slicer by sixteen subtractors, the two zig-zag sides of each parent, squares and forward differences
+     - slicer by sixteen point comparators beside sixteen subtractors, the two zig-zag sides of each parent, squares and forward differences
    * - nks_merge
      - 8 per lane
      - two frontier banks, sorted key array, parent state file, one survivor per cycle

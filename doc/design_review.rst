@@ -101,10 +101,14 @@ column says which test or run covers each row and whether it has run.
      - The ring tables were missing from the storage budget, and four expand
        engines, cancel and Babai read one level's tables in the same cycle.
      - medium
-     - Tables per row in flip-flops, and every stage latches its vector's
-       slice when the vector starts.
-     - The ``throughput`` test at the build's K max, with contexts changing
-       every 12 vectors, and ``make synth`` of the large build.
+     - Tables per row in flip-flops. Every pipeline stage latches its
+       vector's slice from a slot announcement one cycle before the vector's
+       first slot, and no stage reads a table on a slot's path.
+     - The ``throughput`` and ``churn_throughput`` tests at the build's K
+       max with contexts changing every 12 vectors, ``context_churn`` with
+       contexts changing every 1, 2, 3 and 12 vectors and at random timing,
+       the announcement and latch assertions in every top-level test, and
+       ``make synth`` of the large build.
    * - DR10
      - With a two-cycle Babai level, level 1's bank held the root for 33
        cycles against a 32-cycle reuse period, so vector n+8 overwrote it.
@@ -117,10 +121,12 @@ column says which test or run covers each row and whether it has run.
      - Expand's first stage as compare, select, mux and subtract took about
        2.65 ns against 2.08 ns.
      - medium
-     - Sixteen subtractors form every difference and their signs split the
-       two sides.
-     - ``make synth`` of the large build. The expand paths meet the clock
-       with ideal clocks before layout.
+     - Sixteen subtractors form every difference, and sixteen comparators
+       built from 4-bit group compares split the two sides in parallel, so
+       the head select does not wait on a carry chain.
+     - ``make synth`` of the large build, whose expand paths meet the clock
+       with ideal clocks before layout, and the expand assertions that the
+       comparators agree with the subtractor signs in every top-level test.
    * - DR12
      - The finalizer's 32 multipliers were not counted, and five cycles were
        too few with shared ones.
