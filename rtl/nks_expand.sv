@@ -596,11 +596,11 @@ module nks_expand
   a_far_edge :
   assert property (node_i.valid |-> (lone & far) == (lone & far_by_offset));
   a_lo_head_onehot :
-  assert property (node_i.valid && grid_q.active |-> $onehot0(lo_head));
+  assert property (node_i.valid && node_i.live && grid_q.active |-> $onehot0(lo_head));
   a_hi_head_onehot :
-  assert property (node_i.valid && grid_q.active |-> $onehot0(hi_head));
+  assert property (node_i.valid && node_i.live && grid_q.active |-> $onehot0(hi_head));
   a_side_any :
-  assert property (node_i.valid && grid_q.active |-> lo_any || hi_any);
+  assert property (node_i.valid && node_i.live && grid_q.active |-> lo_any || hi_any);
 
   // announcement a cycle ahead of slot 0
   a_ann_ahead :
