@@ -1,53 +1,49 @@
 Known issues
 ============
 
-Each entry is a missed target, a feature not yet built, a check not yet run,
-or a weakness found by review or reasoning, with its reason. No test in the
-suite is known to fail.
+Each entry is a missed target, a release check that was not met in full, or a
+weakness found by review, a probe or reasoning, with its reason. No test in
+the suite is known to fail.
 
 Missed targets
 --------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 15 15 45
+   :widths: 25 20 15 40
 
    * - Target
      - Requirement
      - Best figure
      - Reason and attempts
-   * - Setup timing at 480 MHz, large build, slow corner (``make synth``)
-     - no negative slack
-     - -116.3 ps, 156 failing endpoints (-39.9 ps with the previous arithmetic)
-     - Two attempts were made in the RTL before the metrics changed to exact
-       residuals. The first pipelined and precomputed paths in expand, Babai
-       and merge (from -327 ps). The second split the merge bank's retire and
-       fill comparators (from -53.6 ps), which gave -39.9 ps. The exact
-       residuals widened the side sums that the merge bank formed in its fill
-       cycle, which then missed by 116.9 ps (-127.8 ps overall, 5,143 failing
-       endpoints). A third attempt moved those sums into expand's third
-       stage, which now gives each parent's second child and the sums of each
-       side's child after the first two, and no merge endpoint fails. The
-       worst paths are now the table read on the token's slot into the first
-       expand stage and into cancel, which needs the slot announced a cycle
-       ahead, not yet built. The figure is ``report_checks`` with ideal
-       clocks before layout. The failing endpoints are 140 in expand (137 in
-       its first stage), 8 in cancel, 6 in the LLR unit and 2 in Babai.
-   * - Setup timing at 480 MHz, small build, slow corner (``make synth``)
-     - no negative slack
-     - -158.3 ps, 56 failing endpoints (-2.0 ps before the fill path moved
-       into expand)
-     - Every endpoint is the table read on the token's slot into the first
-       expand stage, which the move did not change but which synthesis sized
-       differently in the smaller netlist. It needs the slot announced a cycle
-       ahead. The previous revision met setup and hold after layout
-       (``make pnr``), where the netlist is sized again, and layout has not
-       been run on this one. Before layout, hold
-       at the fast corner misses by 1.5 ps on 283 write data pins of the
-       output buffer macro, which layout repairs.
+   * - Equivalence of the routed netlist (``make eqcheck``)
+     - each routed netlist proven equal to its RTL
+     - every module of both builds proven, on a netlist synthesized module
+       by module
+     - The check of the whole flat small-build netlist (about 300,000 cells)
+       gave no answer within one hour and 8 GB on an earlier revision. A
+       netlist that keeps every module as written was the second attempt:
+       51 of 52 large-build modules were proven, but one cancel module was
+       still undecided after 24 minutes, and that netlist was 66 % larger
+       and missed setup by 385 ps. ``make eqcheck`` therefore synthesizes
+       each module alone, with the same libraries and rules as ``make
+       synth``, and proves it against its RTL. The flat netlist of ``make
+       synth``, which is laid out and run in the gate-level test, and the
+       routed netlist are not proven.
+   * - Layout of the large build (``make pnr-large``)
+     - every net routed, no DRC violation, no negative setup or hold slack
+     - stopped in global placement
+     - Tried once with the small build's settings on a 1.73 million-cell
+       netlist of an earlier revision. Floorplan, macro placement, the power
+       grid and pin placement completed (die 581,379 um², 45 % utilization).
+       Global placement was stopped after 11 minutes by a 9 GB memory bound,
+       set because other runs shared the 23 GB machine. No timing after the
+       clock tree, no DRC and no power figure exist. The large build is
+       synthesized and timed (``make synth-large``), and the small build is
+       laid out.
 
-Not yet built or not yet run
-----------------------------
+Checks run in part
+------------------
 
 .. list-table::
    :header-rows: 1
@@ -55,28 +51,20 @@ Not yet built or not yet run
 
    * - Item
      - State
-   * - Slot announcement
-     - Table slices are still read through a bypass on slot 0's path. This
-       change has not been made yet.
-   * - Layout of the large build
-     - ``make pnr`` lays out the small build only. The large build is far past
-       40,000 cells, and ``make pnr-large`` has not been run. Its synthesis
-       alone used about 8 GB, and the layout did not fit beside the other runs
-       on the machine used.
-   * - Equivalence
-     - ``make eqcheck-small`` gave no answer within one hour and 8 GB on the
-       small build of the previous RTL revision, and no point was reported
-       unproven before it was stopped. It has not been run on this revision.
-       The large build has not been checked. The job treats X constants of
-       the RTL as don't-care, which weakens a pass.
    * - Mutants
-     - CI runs the 14 rows of ``dv/mutants/ci_rows.txt``, one control and one
+     - CI runs the 13 rows of ``dv/mutants/ci_rows.txt``, a control and a
        data row of each unit where the unit has both, and ``make full`` runs
        all 30. Top-level rows run against a reduced small-build test list
        (``dv/mutants/top_tests.list``), so a fault that only the large build
        or another test shows is not caught there. Two rows are waived
        (``dv/mutants/waivers.tsv``) because their lines cannot reach a port,
        and no equivalence proof has been run for them.
+   * - No mutant in expand
+     - The expand unit's only row lost its line when the table slices moved
+       to the announced latch, and the two rows drawn in its place fell on
+       the context loader and the LLR unit. Expand faults are caught by the
+       bit-exact top-level tests and its own assertions, but no drawn fault
+       measures that.
    * - Merge order proof depth
      - CI proves the merge order to depth 16 and ``make full`` to depth 20.
        The depth-20 run took about 300 s of its 600 s limit on a loaded
@@ -86,6 +74,11 @@ Not yet built or not yet run
        seen at the ports, because the first parent's children fill the next
        list. The top-level test checks the saturated order on lower rows, and
        the merge testbench checks it directly.
+   * - Performance figures
+     - ``make perf-ber``, ``make perf-nmse`` and ``make perf-prune`` were
+       measured on the revision before the timing changes of release 1.0.
+       The model did not change, and the RTL matches it bit for bit in every
+       top-level test.
 
 Weaknesses
 ----------
@@ -96,18 +89,36 @@ Weaknesses
 
    * - Item
      - Reason
+   * - Setup margin before layout
+     - The large build meets 480 MHz before layout by 4.8 ps, on the squarer
+       of the level-1 expand stage 2. Synthesis trades spare time for area,
+       and the worst slack of one path moved by 50 to 100 ps between
+       revisions of unrelated logic, so a small change elsewhere can open a
+       negative slack again. The worst path of each other unit in the large
+       build has 12.4 ps (Babai), 14.9 ps (LLR finalizer) and 15.5 ps (merge
+       bank head register).
+   * - Hold before layout
+     - With ideal clocks at the fast corner, hold misses by 1.5 ps on the
+       write data pins of the output buffer macro (300 endpoints large, 283
+       small). Layout repairs them in the small build.
    * - Pruning loss margin
      - The first alpha set loses 0.07 dB against the 0.1 dB limit, measured
        on 20,000 vectors a point. The margin is of the order of the
        measurement's own spread (0.03 dB on a second case set). The
        aggressive set loses 0.13 dB with the same floor, for which the
        requirement sets no limit.
-   * - Babai schedule and timing
-     - The 12-cycle Babai budget closes with no spare cycle in the large
-       build. Synthesized alone, the Babai unit misses by 61 ps on the
-       cancellation of the remaining rows after the first symbol decision,
-       which the exact residuals did not change but which synthesis now
-       builds as a ripple adder.
+   * - Merge storage
+     - The merge banks hold 294,890 flip-flops of the large build's 376,552
+       (78 %). Payloads keep only the symbols decided so far and the rows
+       still ahead, and the row step and constellation size are kept once
+       per bank, but each entry's walk state (172 bits) is not reduced.
+   * - Throughput with short contexts
+     - A slot is held from its header until its last vector is written
+       out, and the ring has eight slots. With a new context on every
+       vector the large build takes one vector every 25.1 cycles (10.0
+       small), and with one every two vectors 12.9 (5.3 small). The
+       specification allows this, and the requirement's rate holds from 12
+       vectors a context.
    * - Vector handshake path
      - Binding at the handshake runs from ``vec_tuser`` through eight tag
        compares and the ring's close and count logic into flip-flops. It
@@ -126,8 +137,16 @@ Weaknesses
        The Babai and expand units sign-extend explicitly.
    * - Expand reference assertions
      - The simulation assertions that recompute each side from
-       ``(b - r s)^2`` skip a side's difference once its sum is saturated.
+       ``(b - r s)^2`` skip a side's difference once its sum is saturated,
+       and the slicer's one-hot checks skip parents that are not live.
    * - Gate-level test
-     - The gate-level test runs one seed of well-formed traffic with no
-       register write, error or reset during traffic, because the C++
-       harness is two-state and cannot show unknowns.
+     - The gate-level test runs the netlist before layout, without timing.
+       Registers that synthesis made constant (about 15,600 bits of the
+       small build) start known. The first reset has idle streams, and no
+       framing fault, stale context, CTRL disable or large build is run.
+       The LLR payload is unknown while ``llr_tvalid`` is low until the
+       first beat, which the stream rules allow.
+   * - Equivalence settings
+     - The module checks treat unknown values of the RTL as free, so the
+       netlist must agree whatever they hold. The form of the clock and
+       reset logic is not checked, and with one clock nothing crosses.
