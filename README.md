@@ -5,7 +5,7 @@ multi-user MIMO, written in SystemVerilog. It detects up to four spatial
 layers per resource element with QPSK to 256-QAM chosen per layer, keeps up
 to 16 survivors per tree level, and emits max-log LLRs. It accepts one
 received vector every four cycles on one clock, with 480 MHz on ASAP7 as the
-target.
+target. This is release 1.0, which the ID register reports as version 1.0.
 
 ```
  APB4 ──────► nks_ctx: registers, context loader, 8-slot ring, per-row tables
@@ -37,6 +37,11 @@ target.
   with an interrupt.
 - Credit-based admission: vectors leave in order, one output per input,
   under any backpressure.
+- A fixed schedule at one vector every four cycles: every pipeline stage
+  latches its context's tables from a slot announcement one cycle ahead, so
+  contexts can change on any vector.
+- APB registers with a block identifier and version field, described in a C
+  register header.
 
 The ports, registers, formats, timing, errors and reset are specified in
 [doc/interface.rst](doc/interface.rst). The microarchitecture is described in
@@ -77,11 +82,11 @@ recompiles only the files that its change touches.
 
 `make synth` synthesizes both builds and times setup at the slow corner and
 hold at the fast corner. `make pnr` lays out the small build, `make eqcheck`
-compares the RTL with the synthesized netlists, and `make gls` runs the
-small-build netlist from an unknown state through reset and a traffic test.
-`make perf-ber`, `make perf-nmse` and `make perf-prune` measure detection
-quality. All of these run outside CI. The tests are described in
-[dv/tests/README.rst](dv/tests/README.rst) and the test plan in
+proves each module's netlist equal to its RTL, and `make gls` runs the
+small-build netlist from an unknown state through two resets, register
+accesses and traffic. `make perf-ber`, `make perf-nmse` and `make perf-prune`
+measure detection quality. All of these run outside CI. The tests are
+described in [dv/tests/README.rst](dv/tests/README.rst) and the test plan in
 [doc/test_plan.rst](doc/test_plan.rst).
 
 ## Measured results
@@ -90,38 +95,57 @@ quality. All of these run outside CI. The tests are described in
 |---|---|---|---|
 | Latency, large build | under 200 cycles | 190 cycles, fixed | `make test` (latency test) |
 | Latency, small build | under 200 cycles | 74 cycles, fixed | `make test` (latency test) |
-| Vector period, contexts sent ahead, 12 vectors a context, K max | 4 cycles | 4.000 cycles over 2,015 vectors, both builds | `make test` (throughput test) |
-| Vector period, context sent after the previous context's vectors | reported | 4.398 cycles (large) | `make test` (throughput test) |
-| BER gap to exhaustive ML at 1e-3, 4x4 16-QAM, K = 16, pruning off | at most 0.3 dB | 0.03 dB | `make perf-ber` |
-| LLR NMSE, small build, 2x2 256-QAM, K = 8, 30 dB | at most -30 dB | -39.2 dB | `make perf-nmse` |
-| LLR NMSE, large build, 4x4 64-QAM, K = 16, 24 dB | at most -30 dB | -41.0 dB | `make perf-nmse` |
-| BER loss of the first alpha set at 1e-3 | at most 0.1 dB | 0.07 dB | `make perf-prune` |
-| Reduction in expansions, first alpha set | reported | 82.7 % | `make perf-prune` |
-| Line and branch coverage | at least 90 % | 98.9 % of lines, 98.2 % of branches, every cover point hit | `make coverage` |
-| Drawn one-line RTL faults caught | every one, at most two waived | 28 of 30 killed, 2 waived | `make mutants-full` |
-| Worst setup slack at 480 MHz, slow corner, ideal clocks, large build | no negative slack | -116.3 ps (missed, 156 failing endpoints) | `make synth-large` |
-| Worst setup slack at 480 MHz, slow corner, ideal clocks, small build | no negative slack | -158.3 ps (missed, 56 failing endpoints) | `make synth-small` |
-| Layout of the small build at 480 MHz | no negative setup or hold slack, no DRC violation | met after routing (table below) | `make pnr` |
+| Vector period, contexts sent ahead, 12 vectors a context, K max | 4 cycles | 4.000 cycles over 2,015 vectors, both builds | `make test` (throughput and churn_throughput tests) |
+| Vector period, context sent after the previous context's vectors | reported | 4.398 cycles (large), 3.993 (small) | `make test` (throughput test) |
+| BER gap to exhaustive ML at 1e-3, 4x4 16-QAM, K = 16, pruning off | at most 0.3 dB | @BER@ | `make perf-ber` |
+| LLR NMSE, small build, 2x2 256-QAM, K = 8, 30 dB | at most -30 dB | @NMSE_SMALL@ | `make perf-nmse` |
+| LLR NMSE, large build, 4x4 64-QAM, K = 16, 24 dB | at most -30 dB | @NMSE_LARGE@ | `make perf-nmse` |
+| BER loss of the first alpha set at 1e-3 | at most 0.1 dB | @PRUNE_LOSS@ | `make perf-prune` |
+| Reduction in expansions, first alpha set | reported | @PRUNE_RED@ | `make perf-prune` |
+| Line and branch coverage | at least 90 % | @COVERAGE@ | `make coverage` |
+| Drawn one-line RTL faults caught | every one, at most two waived | @MUTANTS@ | `make mutants-full` |
+| Worst setup slack at 480 MHz, slow corner, ideal clocks, large build | no negative slack | +4.8 ps (met, no failing endpoint) | `make synth-large` |
+| Worst setup slack at 480 MHz, slow corner, ideal clocks, small build | no negative slack | +89.2 ps (met, no failing endpoint) | `make synth-small` |
+| Worst hold slack, fast corner, ideal clocks, before layout | reported | -1.5 ps on the output buffer macro's write pins (300 endpoints large, 283 small) | `make synth` |
+| Layout of the small build at 480 MHz | no negative setup or hold slack, no DRC violation | met after the clock tree and after routing (table below) | `make pnr` |
+| Equivalence of RTL and netlist | every point proven | every module proven, both builds (below) | `make eqcheck` |
+| Gate-level test of the small-build netlist | passes from an unknown state | passed, 14,828 beats over three seeds | `make gls` |
+
+Flip-flops by unit, from `make synth`:
+
+| Unit | Large build | Small build |
+|---|---|---|
+| nks_ctx | 21,939 | 9,927 |
+| nks_babai | 6,322 | 2,790 |
+| nks_expand | 32,555 | 6,393 |
+| nks_merge | 294,890 | 30,556 |
+| nks_cancel | 13,752 | 2,058 |
+| nks_llr | 7,021 | 3,983 |
+| nks_out | 73 | 73 |
+| total | 376,552 | 55,780 |
 
 Layout of the small build at 480 MHz with the output buffer macro
 (`make pnr`):
 
 | Figure | After clock tree synthesis | After routing |
 |---|---|---|
-| Worst setup slack, slow corner | +300.1 ps | +308.2 ps |
-| Worst hold slack, fast corner | +13.4 ps | +16.2 ps |
+| Worst setup slack, slow corner | +171.9 ps | +279.1 ps |
+| Worst hold slack, fast corner | +11.2 ps | +11.7 ps |
 | Router DRC violations, unrouted nets | | 0, 0 |
-| Die area, utilization | | 94,701 um², 47.4 % |
-| Standard cells, macros | | 302,814, 5 |
-| Total power, slow corner, vectorless | | 51.6 mW |
+| Die area, utilization | | 89,766 um², 47.6 % |
+| Standard cells, macros | | 283,466, 5 |
+| Total power, slow corner, vectorless | | 70.3 mW |
 
-The small-build netlist passes the gate-level test (`make gls`): started from
-an unknown state, it leaves reset with every port at the value the
-specification gives and matches the reference model on 96 beats of traffic
-with random valid and ready. The equivalence check (`make eqcheck`) gave no
-verdict within one hour on the small build of the previous RTL revision and
-has not been run on this one, and the large build has been neither checked
-nor laid out.
+The large build was laid out once with the same settings and stopped in
+global placement at a 9 GB memory bound (`make pnr-large`, see the known
+issues). `make eqcheck` synthesizes each module alone and proves it against
+its RTL, with the output buffer macro compared at its pins: every point of
+the small build's 32 modules (163 s) and of the large build's 52 modules (302 s) was
+proven. The flat netlist that is laid out is not itself proven. The
+gate-level test starts the small-build netlist from an unknown state, checks
+every port through two resets, the second in mid-traffic, and matches the
+reference model beat for beat with random valid and ready, header faults,
+unmatched vectors and register accesses (`make gls`).
 
 ## Known issues
 
