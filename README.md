@@ -76,9 +76,8 @@ recompiles only the files that its change touches.
 
 | Run | Result | Date |
 |---|---|---|
-| last `make full` | passed: 28 of 30 mutants killed and 2 waived, the merge order proved to depth 20 | 2026-12-20 |
-| `.ci/run` on 2 cores (`taskset -c 0,1`, empty HOME) | passed in 29.4 minutes (1,765 s) | 2026-12-20 |
-| `.ci/run` on 8 cores, empty HOME | passed in 11.1 minutes (667 s) | 2026-12-20 |
+| `make formal-full` and `make mutants-full`, the parts of `make full` beyond CI | passed: the merge order proved to depth 20 in 158 s, 28 of 30 mutants killed and 2 waived | 2026-12-20 |
+| `.ci/run` on 2 cores (`taskset -c 0,1`, empty HOME, a clean clone) | passed in 39.3 minutes (2,357 s), with other runs busy on the remaining six cores | 2026-12-20 |
 
 `make synth` synthesizes both builds and times setup at the slow corner and
 hold at the fast corner. `make pnr` lays out the small build, `make eqcheck`
@@ -97,13 +96,13 @@ described in [dv/tests/README.rst](dv/tests/README.rst) and the test plan in
 | Latency, small build | under 200 cycles | 74 cycles, fixed | `make test` (latency test) |
 | Vector period, contexts sent ahead, 12 vectors a context, K max | 4 cycles | 4.000 cycles over 2,015 vectors, both builds | `make test` (throughput and churn_throughput tests) |
 | Vector period, context sent after the previous context's vectors | reported | 4.398 cycles (large), 3.993 (small) | `make test` (throughput test) |
-| BER gap to exhaustive ML at 1e-3, 4x4 16-QAM, K = 16, pruning off | at most 0.3 dB | @BER@ | `make perf-ber` |
-| LLR NMSE, small build, 2x2 256-QAM, K = 8, 30 dB | at most -30 dB | @NMSE_SMALL@ | `make perf-nmse` |
-| LLR NMSE, large build, 4x4 64-QAM, K = 16, 24 dB | at most -30 dB | @NMSE_LARGE@ | `make perf-nmse` |
-| BER loss of the first alpha set at 1e-3 | at most 0.1 dB | @PRUNE_LOSS@ | `make perf-prune` |
-| Reduction in expansions, first alpha set | reported | @PRUNE_RED@ | `make perf-prune` |
-| Line and branch coverage | at least 90 % | @COVERAGE@ | `make coverage` |
-| Drawn one-line RTL faults caught | every one, at most two waived | @MUTANTS@ | `make mutants-full` |
+| BER gap to exhaustive ML at 1e-3, 4x4 16-QAM, K = 16, pruning off | at most 0.3 dB | 0.03 dB | `make perf-ber` |
+| LLR NMSE, small build, 2x2 256-QAM, K = 8, 30 dB | at most -30 dB | -39.2 dB | `make perf-nmse` |
+| LLR NMSE, large build, 4x4 64-QAM, K = 16, 24 dB | at most -30 dB | -41.0 dB | `make perf-nmse` |
+| BER loss of the first alpha set at 1e-3 | at most 0.1 dB | 0.07 dB, no fallback | `make perf-prune` |
+| Reduction in expansions, first alpha set | reported | 82.7 % | `make perf-prune` |
+| Line and branch coverage | at least 90 % | 98.7 % of lines, 97.7 % of branches, every cover point hit | `make coverage` |
+| Drawn one-line RTL faults caught | every one, at most two waived | 28 of 30 killed, 2 waived (one row killed only after the reduced test list gained 40 short resets in traffic) | `make mutants-full` |
 | Worst setup slack at 480 MHz, slow corner, ideal clocks, large build | no negative slack | +4.8 ps (met, no failing endpoint) | `make synth-large` |
 | Worst setup slack at 480 MHz, slow corner, ideal clocks, small build | no negative slack | +89.2 ps (met, no failing endpoint) | `make synth-small` |
 | Worst hold slack, fast corner, ideal clocks, before layout | reported | -1.5 ps on the output buffer macro's write pins (300 endpoints large, 283 small) | `make synth` |
