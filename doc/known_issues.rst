@@ -74,11 +74,6 @@ Checks run in part
        seen at the ports, because the first parent's children fill the next
        list. The top-level test checks the saturated order on lower rows, and
        the merge testbench checks it directly.
-   * - Performance figures
-     - ``make perf-ber``, ``make perf-nmse`` and ``make perf-prune`` were
-       measured on the revision before the timing changes of release 1.0.
-       The model did not change, and the RTL matches it bit for bit in every
-       top-level test.
 
 Weaknesses
 ----------

@@ -39,7 +39,7 @@ target. This is release 1.0, which the ID register reports as version 1.0.
   under any backpressure.
 - A fixed schedule at one vector every four cycles: every pipeline stage
   latches its context's tables from a slot announcement one cycle ahead, so
-  contexts can change on any vector.
+  a context can change between any two vectors.
 - APB registers with a block identifier and version field, described in a C
   register header.
 
@@ -107,7 +107,7 @@ described in [dv/tests/README.rst](dv/tests/README.rst) and the test plan in
 | Worst setup slack at 480 MHz, slow corner, ideal clocks, small build | no negative slack | +89.2 ps (met, no failing endpoint) | `make synth-small` |
 | Worst hold slack, fast corner, ideal clocks, before layout | reported | -1.5 ps on the output buffer macro's write pins (300 endpoints large, 283 small) | `make synth` |
 | Layout of the small build at 480 MHz | no negative setup or hold slack, no DRC violation | met after the clock tree and after routing (table below) | `make pnr` |
-| Equivalence of RTL and netlist | every point proven | every module proven, both builds (below) | `make eqcheck` |
+| Equivalence of RTL and netlist | each routed netlist proven | missed: every module's own netlist proven, both builds, but not the flat or routed netlist (below) | `make eqcheck` |
 | Gate-level test of the small-build netlist | passes from an unknown state | passed, 14,828 beats over three seeds | `make gls` |
 
 Flip-flops by unit, from `make synth`:
@@ -139,8 +139,8 @@ The large build was laid out once with the same settings and stopped in
 global placement at a 9 GB memory bound (`make pnr-large`, see the known
 issues). `make eqcheck` synthesizes each module alone and proves it against
 its RTL, with the output buffer macro compared at its pins: every point of
-the small build's 32 modules (163 s) and of the large build's 52 modules (302 s) was
-proven. The flat netlist that is laid out is not itself proven. The
+the small build's 32 modules (163 s) and of the large build's 52 modules
+(302 s) was proven. The flat netlist that is laid out is not itself proven. The
 gate-level test starts the small-build netlist from an unknown state, checks
 every port through two resets, the second in mid-traffic, and matches the
 reference model beat for beat with random valid and ready, header faults,
