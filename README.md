@@ -78,6 +78,7 @@ recompiles only the files that its change touches.
 |---|---|---|
 | `make formal-full` and `make mutants-full`, the parts of `make full` beyond CI | passed: the merge order proved to depth 20 in 158 s, 28 of 30 mutants killed and 2 waived | 2026-12-20 |
 | `.ci/run` on 2 cores (`taskset -c 0,1`, empty HOME, a clean clone) | passed in 39.3 minutes (2,357 s), with other runs busy on the remaining six cores | 2026-12-20 |
+| `.ci/run` on 8 cores, empty HOME, a clean clone | passed in 21.7 minutes (1,304 s) | 2026-12-20 |
 
 `make synth` synthesizes both builds and times setup at the slow corner and
 hold at the fast corner. `make pnr` lays out the small build, `make eqcheck`
