@@ -21,6 +21,11 @@ MACRO_LIBS = $(ASAP7_LIB_DIR)/fakeregfile_64x64.lib
 DV_MAKEFILE := dv/dv.mk
 MERGE_MAKEFILE := dv/merge/merge.mk
 
+# the preprocessing engine
+QRD_TOP := nks_qrd_top
+QRD_BUILDS := large small
+QRD_MAKEFILES := dv/qrd/qrd.mk dv/qrd/model/model.mk dv/qrd/step/step.mk
+
 # the merge testbench adds its own targets
 -include $(MERGE_MAKEFILE)
 -include dv/coverage/coverage.mk
@@ -28,15 +33,19 @@ MERGE_MAKEFILE := dv/merge/merge.mk
 -include formal/formal.mk
 -include dv/mutants/mutants.mk
 -include syn/flow.mk
+-include formal/protocol/model.mk
 
 LINT_TARGETS := $(addprefix lint-,$(BUILDS))
 ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
+QRD_LINT_TARGETS := $(addprefix lint-qrd-,$(QRD_BUILDS))
+QRD_ELAB_TARGETS := $(addprefix elab-qrd-,$(QRD_BUILDS))
 
 need = for program in $(1); do \
 	  command -v $$program > /dev/null || { echo "error: $$program is not on PATH" >&2; exit 1; }; \
 	done
 
-.PHONY: ci full ci-files lint elab test test-files clean $(LINT_TARGETS) $(ELAB_TARGETS)
+.PHONY: ci full ci-files lint elab test test-files qrd-test clean $(LINT_TARGETS) $(ELAB_TARGETS)
+.PHONY: $(QRD_LINT_TARGETS) $(QRD_ELAB_TARGETS)
 
 # CI runs a fixed part of the mutant table and the merge order proof to a
 # shorter depth, and full runs every row and every proof to its own depth
@@ -52,7 +61,7 @@ ci-files:
 	done
 
 # lint
-lint: $(LINT_TARGETS)
+lint: $(LINT_TARGETS) $(QRD_LINT_TARGETS)
 
 $(LINT_TARGETS): lint-%: rtl/nks_%.f rtl/lint.vlt
 	@$(call need,$(VERILATOR) $(SLANG))
@@ -60,8 +69,15 @@ $(LINT_TARGETS): lint-%: rtl/nks_%.f rtl/lint.vlt
 	$(VERILATOR_LINT) -f $< 2>&1 | tee $(BUILD)/lint/verilator-$*.log
 	$(SLANG_LINT) -f $< 2>&1 | tee $(BUILD)/lint/slang-$*.log
 
+$(QRD_LINT_TARGETS): lint-qrd-%: rtl/nks_qrd_%.f rtl/lint.vlt
+	@$(call need,$(VERILATOR) $(SLANG))
+	@mkdir -p $(BUILD)/lint
+	$(VERILATOR) --lint-only -Wall --top-module $(QRD_TOP) --Mdir $(BUILD)/lint/obj-qrd rtl/lint.vlt -f $< 2>&1 \
+	  | tee $(BUILD)/lint/verilator-qrd-$*.log
+	$(SLANG) --top $(QRD_TOP) -Werror -f $< 2>&1 | tee $(BUILD)/lint/slang-qrd-$*.log
+
 # elaboration check
-elab: $(ELAB_TARGETS)
+elab: $(ELAB_TARGETS) $(QRD_ELAB_TARGETS)
 
 $(ELAB_TARGETS): elab-%: rtl/nks_%.f
 	@$(call need,$(firstword $(ELAB_LINT)))
@@ -72,13 +88,29 @@ $(ELAB_TARGETS): elab-%: rtl/nks_%.f
 	  exit 1; \
 	fi
 
+$(QRD_ELAB_TARGETS): elab-qrd-%: rtl/nks_qrd_%.f
+	@$(call need,$(firstword $(ELAB_LINT)))
+	@mkdir -p $(BUILD)/elab
+	$(call elab_check,$(QRD_TOP),$<) 2>&1 | tee $(BUILD)/elab/qrd-$*.log
+	@if grep -Eq '$(ELAB_FAIL_PATTERN)' $(BUILD)/elab/qrd-$*.log; then \
+	  echo "error: elaboration of the engine's $* build reports a latch, loop or driver fault" >&2; \
+	  exit 1; \
+	fi
+
 # tests
 test: test-files
 	$(MAKE) -f $(DV_MAKEFILE) test BUILD=$(BUILD)
 	$(MAKE) -j $(CORES) merge-test BUILD=$(BUILD)
+	$(MAKE) qrd-test BUILD=$(BUILD)
+
+# the engine's model selftest, unit testbenches and top-level tests
+qrd-test: test-files
+	$(MAKE) -f dv/qrd/model/model.mk qrd-model-test qrd-rsqrt-test BUILD=$(BUILD)
+	$(MAKE) -f dv/qrd/step/step.mk qrd-step-test BUILD=$(BUILD)
+	$(MAKE) -f dv/qrd/qrd.mk qrd-test BUILD=$(BUILD)
 
 test-files:
-	@for file in $(DV_MAKEFILE) $(MERGE_MAKEFILE); do \
+	@for file in $(DV_MAKEFILE) $(MERGE_MAKEFILE) $(QRD_MAKEFILES); do \
 	  [ -f $$file ] || { echo "error: $$file is missing, so the tests cannot run" >&2; exit 1; }; \
 	done
 
