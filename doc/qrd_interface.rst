@@ -293,10 +293,11 @@ The set S starts with every channel layer below ``n``. Positions
    ``i < ANTENNAS``. It is zero on antennas ``a >= m``.
 
 Positions ``k >= n`` have no layer (``order(k) = 0``), a zero R row and a zero
-Q row. With mmse set and ``N0 > 0`` every pivot norm is at least
-``d0^2``, so only zero forcing or ``N0 = 0`` gives a rank-deficient pivot.
-Rank-deficient pivots are counted (RANK_COUNT) and are not errors. The
-detector raises the small diagonal by its own rule.
+Q row. With mmse set every pivot norm is at least ``d0^2``, so a
+rank-deficient pivot needs zero forcing, ``N0 = 0``, or an N0 so far below the
+largest entry of H that ``d0`` is below 32 (for example ``bs = 0`` and an N0
+code below 16,384). Rank-deficient pivots are counted (RANK_COUNT) and are not
+errors. The detector raises the small diagonal by its own rule.
 
 The weakest layer therefore takes position 0, which the detector searches
 last.
@@ -409,8 +410,8 @@ For every position ``k`` below LAYERS, with the Q row of ``k``,
 * entry ``2k`` of the detector vector is ``sat(rnd(zr, 16 - bs + e))`` and
   entry ``2k + 1`` is ``sat(rnd(zi, 16 - bs + e))``,
 
-where ``sat`` limits to -32768 to 32767. A vector with at least one saturated
-entry is counted in ZSAT_COUNT. Entries from ``2 LAYERS`` to 7 are zero (the
+where ``sat`` limits to -32768 to 32767. A vector with at least one entry
+whose rounded value lay outside that range is counted in ZSAT_COUNT. Entries from ``2 LAYERS`` to 7 are zero (the
 small build fills entries 0 to 3). Entry ``j`` is in bits ``16j + 15 : 16j``,
 TUSER is the vector's tag and TLAST is copied from the receive beat.
 
@@ -524,7 +525,9 @@ Errors
 ------
 
 Each fault sets one sticky bit of the ERR register in the cycle after it is
-detected. When a fault and a write-one-to-clear of the same bit meet in one
+detected. A header fault is detected at the handshake of header beat 0, which
+holds every checked field, and a framing fault at the beat that ends the
+packet. A packet can have both. When a fault and a write-one-to-clear of the same bit meet in one
 cycle, the bit stays set.
 
 .. list-table::
