@@ -524,10 +524,11 @@ The README gives the measured values.
 Errors
 ------
 
-Each fault sets one sticky bit of the ERR register in the cycle after it is
-detected. A header fault is detected at the handshake of header beat 0, which
-holds every checked field, and a framing fault at the beat that ends the
-packet. A packet can have both. When a fault and a write-one-to-clear of the same bit meet in one
+Each fault sets one sticky bit of the ERR register, which reads as set from
+the second cycle after the handshake that shows the fault. A header fault
+shows at header beat 0, which holds every checked field, a framing fault at
+the beat that ends the packet, and a stale or unmatched bind at the vector's
+handshake. A packet can have both a header and a framing fault. When a fault and a write-one-to-clear of the same bit meet in one
 cycle, the bit stays set.
 
 .. list-table::
@@ -633,8 +634,10 @@ clamped context at the same point, and ZSAT_COUNT by one when a saturated
 vector is formed. A write of 1 to CTRL bit 1 clears all three counters, and an
 event in the same cycle counts after the clear. The free context buffer
 entries of STATUS do not include entries promised to admitted contexts. STATUS
-``busy`` is set while any slot is allocated, any vector is buffered or in
-flight, or any context, vector or order beat waits at an output.
+``busy`` is set while any slot is allocated, any context is held by the loader,
+any vector is buffered or in flight, or any context, vector or order beat waits
+at an output. Beats discarded after a missing TLAST do not make the block
+busy.
 
 With ``enable`` clear, ``chan_tready`` and ``rx_tready`` are low from the next
 cycle. Contexts and vectors already accepted finish and leave. This is
