@@ -524,7 +524,7 @@ The README gives the measured values.
 Errors
 ------
 
-Each fault sets one sticky bit of the ERR register, which reads as set from
+Each fault sets one sticky bit of the ERR register, which reads as set no later than
 the second cycle after the handshake that shows the fault. A header fault
 shows at header beat 0, which holds every checked field, a framing fault at
 the beat that ends the packet, and a stale or unmatched bind at the vector's
