@@ -6,7 +6,7 @@ as its beats arrive, admitted into the first step when the outputs have room
 for it, and then moves through one step per layer position and the former
 without ever stalling. Vectors bind in the ring at their handshake and are
 applied once their context has left. The interface specification
-(qrd_interface.rst) defines every value at the ports; this document describes
+of nks_qrd defines every value at the ports; this document describes
 how the units share the work.
 
 ::
@@ -74,7 +74,9 @@ later it has written the Q rows of the slot (``q_wr_*``, one row a cycle at
 address ``slot * LAYERS + position``), the slot's vector settings
 (``info_valid_o``, ``info_o``), the order beat (``obeat_valid_o``) and the
 detector packet, one beat a cycle in order (``cbeat_valid_o``, ``cbeat_o``).
-It pulses ``rank_add_o`` and ``clamp_add_o`` once per context.
+It pulses ``rank_add_o`` and ``clamp_add_o`` once per context. It reads
+``rec_i`` for several cycles after ``start_i``, which is safe because the last
+step holds its record for a whole window.
 
 nks_qrd_ring
 ~~~~~~~~~~~~

@@ -390,7 +390,8 @@ engine sets
   context's last channel beat was accepted;
 * ``shift = min(63, max(0, s))``, and a context with ``s < 0`` or ``s > 63`` is
   counted in CLAMP_COUNT;
-* ``nvr = 65535`` and ``shift = 0`` for ``c = 0``.
+* ``nvr = 65535`` and ``shift = 0`` for ``c = 0``, which is never counted as
+  clamped.
 
 The detector's LLRs are then max-log LLRs in nats times ``2^F``, within the
 rounding of nvr. With mmse set the detector's metric equals
