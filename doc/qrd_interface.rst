@@ -442,7 +442,8 @@ reaches the same decision for every vector.
 
 * The first header beat of a packet allocates the next slot in ring order. It
   waits (``chan_tready`` low) while that slot is not FREE, while eight
-  allocated slots are open (the detector's slot count), or while both context
+  allocated slots are open at the start of the cycle (the detector's slot
+  count), or while both context
   buffers of the loader are full. Every other channel beat is accepted without
   waiting while the block is enabled.
 * An allocated slot is open for binding until it is closed, by a vector with
@@ -482,6 +483,15 @@ vector as the engine did:
    bound to it.
 #. A context whose first channel beat was accepted in the same cycle as an
    unmatched vector's handshake, or later, leaves after that vector.
+
+These rules, with the eight-open limit and the binding rules above, were
+checked on a model of both rings and both links under any backpressure (the
+document Protocol between the engine and detector rings). Rule 3 and the
+eight-open limit are each needed: without the first, a context accepted with
+or after an unmatched vector overtakes it and the detector binds the vector to
+that context, and without the second, nine open contexts deadlock the chain.
+Rule 3 is also met when the held beat is accepted at the same edge as the
+vector.
 
 Order beats leave in context order from their own 32-entry buffer, which is
 outside the context credits, so an LLR consumer may hold each order beat until

@@ -216,14 +216,14 @@ again at the size of the passing runs. Verifiers are compiled with ``cc -O2
      - nothing
      - no error
      - 3,150,527
-     - 28 s
+     - 34 s
    * - ``larger-engine``
      - 3 and 2
      - 4 and 5
      - nothing
      - no error
      - 3,999,279
-     - 41 s
+     - 42 s
    * - ``no-hold``
      - 2 and 2
      - 2 and 1
