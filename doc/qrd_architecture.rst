@@ -54,7 +54,11 @@ with ``rec_i`` valid. Exactly ``STEP_LATENCY`` cycles later (at most 48)
 ``done_o`` pulses and ``rec_o`` holds the record with this position filled in
 (``order``, ``deficient``, ``rows``, ``qrows``, ``remaining``, updated ``cols``).
 ``rec_o`` stays stable until the next ``done_o``. Starts are at least 48
-cycles apart. A faulty context, or a position at or above its ``layers``,
+cycles apart. The fields of this position and every later one are zero in
+``rec_i`` (the loader clears them), so a step clears them on input and
+synthesis drops their flip-flops. ``STEP_LATENCY`` is 39 cycles in the large
+build and 33 in the small one, the inverse square root's 14 plus one
+extended row a cycle plus the set-up and write-back stages. A faulty context, or a position at or above its ``layers``,
 passes through with this position's row and Q row zero. The steps are chained
 ``done_o`` to ``start_i``, so the output register of one step is the input
 buffer of the next.
