@@ -474,7 +474,7 @@ Output order
 ------------
 
 The outputs keep an order in which the detector necessarily binds every
-vector as the engine did:
+vector as the engine did. Here "after" means at a later edge:
 
 #. Detector packets leave in the order of their first channel beats, and
    vector beats leave in the order of their receive handshakes, exactly one
@@ -651,7 +651,9 @@ at an output. Beats discarded after a missing TLAST do not make the block
 busy.
 
 With ``enable`` clear, ``chan_tready`` and ``rx_tready`` are low from the next
-cycle. Contexts and vectors already accepted finish and leave. This is
+cycle. Contexts and vectors already accepted finish and leave. Once
+``enable`` is set again, both follow their other rules no later than the third
+cycle after the write. This is
 version 0.1 of the engine.
 
 Reset
