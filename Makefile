@@ -30,6 +30,7 @@ QRD_MAKEFILES := dv/qrd/qrd.mk dv/qrd/model/model.mk dv/qrd/step/step.mk
 -include $(MERGE_MAKEFILE)
 -include dv/coverage/coverage.mk
 -include dv/perf/perf.mk
+-include dv/qrd/perf/perf.mk
 -include formal/formal.mk
 -include dv/mutants/mutants.mk
 -include syn/flow.mk
