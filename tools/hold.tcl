@@ -10,7 +10,11 @@ foreach lib $::env(NKS_LIBS) {
   read_liberty $lib
 }
 read_verilog $::env(NKS_NETLIST)
-link_design nks_top
+if {[info exists ::env(NKS_TOP)] && $::env(NKS_TOP) ne ""} {
+  link_design $::env(NKS_TOP)
+} else {
+  link_design nks_top
+}
 read_sdc $::env(NKS_SDC)
 
 # ideal clocks and no wires

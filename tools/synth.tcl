@@ -1,6 +1,11 @@
 lassign $argv out_dir file_list sdc_file
 set lib_files [lrange $argv 3 end]
+
+# the detector unless the caller names another top
 set top nks_top
+if {[info exists ::env(NKS_TOP)] && $::env(NKS_TOP) ne ""} {
+  set top $::env(NKS_TOP)
+}
 
 # file list words
 # Macro models are left out, because the macro Liberty cells stand in for them.
