@@ -8,29 +8,36 @@ FLOW_SDC := syn/constraints.sdc
 flow_rtl = $(filter-out +% -%,$(shell cat rtl/nks_$(1).f 2> /dev/null))
 flow_netlist = $(BUILD)/synth-$(1)/nks_top.v
 
-.PHONY: synth pnr eqcheck gls $(addprefix synth-,$(FLOW_BUILDS)) $(addprefix pnr-,$(FLOW_BUILDS))
+# the preprocessing engine, synthesized and timed as the detector is
+QRD_FLOW_BUILDS := qrd-large qrd-small
+QRD_FLOW_TOP := nks_qrd_top
+qrd_flow_list = rtl/nks_qrd_$(1:qrd-%=%).f
+
+.PHONY: synth pnr eqcheck gls $(addprefix synth-,$(FLOW_BUILDS) $(QRD_FLOW_BUILDS)) $(addprefix pnr-,$(FLOW_BUILDS))
 .PHONY: $(addprefix eqcheck-,$(FLOW_BUILDS))
 
-synth: $(addprefix synth-,$(FLOW_BUILDS))
+synth: $(addprefix synth-,$(FLOW_BUILDS) $(QRD_FLOW_BUILDS))
 pnr: pnr-small
 eqcheck: $(addprefix eqcheck-,$(FLOW_BUILDS))
 
 # synthesis at the slow corner, then hold at the fast corner, both with ideal clocks
+# arguments: build name, file list, top module
 define flow_synth_rules
-$(call flow_netlist,$(1)): rtl/nks_$(1).f $(call flow_rtl,$(1)) $(FLOW_SDC) $(SYNTH_SCRIPT)
+$(BUILD)/synth-$(1)/$(3).v: $(2) $(filter-out +% -%,$(shell cat $(2) 2> /dev/null)) $(FLOW_SDC) $(SYNTH_SCRIPT)
 	@$$(call need,$(SYNTH) $(PNR) python3)
 	@[ -n "$$(SLOW_LIBS)" ] && [ -n "$$(FAST_LIBS)" ] || { echo "error: corner libraries missing in $$(ASAP7_LIB_DIR)" >&2; exit 1; }
 	@rm -rf $(BUILD)/synth-$(1)
 	@mkdir -p $(BUILD)/synth-$(1)
-	$$(call synth_run,$(BUILD)/synth-$(1),rtl/nks_$(1).f,$(FLOW_SDC),$$(SLOW_LIBS) $$(MACRO_LIBS)) \
+	NKS_TOP=$(3) $$(call synth_run,$(BUILD)/synth-$(1),$(2),$(FLOW_SDC),$$(SLOW_LIBS) $$(MACRO_LIBS)) \
 	  > $(BUILD)/synth-$(1)/synth.log 2>&1 || { tail -n 20 $(BUILD)/synth-$(1)/synth.log; rm -f $$@; exit 1; }
-	$$(call hold_run,$$@,$(FLOW_SDC),$$(FAST_LIBS) $$(MACRO_LIBS),$(BUILD)/synth-$(1)) \
+	NKS_TOP=$(3) $$(call hold_run,$$@,$(FLOW_SDC),$$(FAST_LIBS) $$(MACRO_LIBS),$(BUILD)/synth-$(1)) \
 	  > $(BUILD)/synth-$(1)/hold.log 2>&1 || { tail -n 20 $(BUILD)/synth-$(1)/hold.log; rm -f $$@; exit 1; }
 
-synth-$(1): $(call flow_netlist,$(1))
-	$$(call synth_report,$(BUILD)/synth-$(1),$(1)) | tee $(BUILD)/synth-$(1)/summary.txt
+synth-$(1): $(BUILD)/synth-$(1)/$(3).v
+	NKS_TOP=$(3) $$(call synth_report,$(BUILD)/synth-$(1),$(1)) | tee $(BUILD)/synth-$(1)/summary.txt
 endef
-$(foreach build,$(FLOW_BUILDS),$(eval $(call flow_synth_rules,$(build))))
+$(foreach build,$(FLOW_BUILDS),$(eval $(call flow_synth_rules,$(build),rtl/nks_$(build).f,nks_top)))
+$(foreach build,$(QRD_FLOW_BUILDS),$(eval $(call flow_synth_rules,$(build),$(call qrd_flow_list,$(build)),$(QRD_FLOW_TOP))))
 
 # layout of the synthesized netlist, from scratch on every call
 # a PNR_MEMORY_GB of 0 sets no bound
