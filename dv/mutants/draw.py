@@ -21,10 +21,24 @@ UNITS = [
     ('llr', ['nks_llr*.sv']),
     ('out', ['nks_out*.sv', 'nks_ram_1r1w.sv']),
     ('top', ['nks_top.sv', 'nks_lane.sv']),
+    ('qrd_regs', ['nks_qrd_regs.sv']),
+    ('qrd_load', ['nks_qrd_load.sv']),
+    ('qrd_ring', ['nks_qrd_ring.sv']),
+    ('qrd_step', ['nks_qrd_step.sv']),
+    ('qrd_rsqrt', ['nks_qrd_rsqrt.sv']),
+    ('qrd_form', ['nks_qrd_form.sv']),
+    ('qrd_apply', ['nks_qrd_apply.sv']),
+    ('qrd_out', ['nks_qrd_out.sv']),
+    ('qrd_top', ['nks_qrd_top.sv']),
 ]
 
-UNIT_TESTS = {'merge': 'Makefile:merge-test'}
+UNIT_TESTS = {
+    'merge': 'Makefile:merge-test',
+    'qrd_step': 'dv/qrd/step/step.mk:qrd-step-test',
+    'qrd_rsqrt': 'dv/qrd/model/model.mk:qrd-rsqrt-test',
+}
 TOP_TEST = 'dv/dv.mk:test-verilator-small DV_TESTS=dv/mutants/top_tests.list'
+QRD_TOP_TEST = 'dv/qrd/qrd.mk:qrd-test-verilator-small QRD_TESTS=dv/mutants/qrd_top_tests.list'
 
 COLUMNS = ['id', 'unit', 'file', 'line', 'kind', 'operator', 'old', 'new', 'test']
 REASONS = ('build error', 'line gone')
@@ -484,6 +498,12 @@ def row_number(identifier):
     return int(identifier.lstrip('M'))
 
 
+def test_of(unit):
+    if unit in UNIT_TESTS:
+        return UNIT_TESTS[unit]
+    return QRD_TOP_TEST if unit.startswith('qrd_') else TOP_TEST
+
+
 def draw(args):
     table = os.path.abspath(args.table)
     removed_path = os.path.join(os.path.dirname(table), 'removed.tsv')
@@ -492,8 +512,14 @@ def draw(args):
     used = {(row['file'], row['old']) for row in rows + removed}
     next_id = 1 + max([row_number(row['id']) for row in rows + removed], default=0)
 
+    known = [unit for unit, _ in UNITS]
+    for unit in args.unit:
+        if unit not in known:
+            sys.exit('error: no unit %s, the units are %s' % (unit, ' '.join(known)))
     pool = {}
     for unit, patterns in UNITS:
+        if args.unit and unit not in args.unit:
+            continue
         paths = sorted({path for pattern in patterns
                         for path in glob.glob(os.path.join(ROOT, args.rtl, pattern))})
         for path in paths:
@@ -511,19 +537,23 @@ def draw(args):
         print('%s already holds %d rows, nothing drawn' % (args.table, len(rows)))
         return 0
 
-    # one shuf over every line, then units in turn for each kind
+    # one shuf over every line, then units in turn, the turn running on from one kind to the next
     order = shuffle(sorted(pool), '%s:%d' % (args.seed, next_id))
+    turn = []
+    for key in order:
+        if pool[key][0] not in turn:
+            turn.append(pool[key][0])
     chosen = []
+    after = 0
     for kind, count in wanted.items():
-        queues = {}
-        for key in order:
-            if pool[key][4] == kind:
-                queues.setdefault(pool[key][0], []).append(key)
+        queues = {unit: [key for key in order if pool[key][0] == unit and pool[key][4] == kind]
+                  for unit in turn[after:] + turn[:after]}
         while count > 0 and any(queues.values()):
             for unit in list(queues):
                 if count > 0 and queues[unit]:
                     chosen.append(queues[unit].pop(0))
                     count -= 1
+                    after = (turn.index(unit) + 1) % len(turn)
         if count > 0:
             print('warning: only %d %s lines could be drawn' % (wanted[kind] - count, kind),
                   file=sys.stderr)
@@ -537,7 +567,7 @@ def draw(args):
         new = (new + (' ' + comment if comment else '')).strip()
         rows.append({'id': identifier, 'unit': unit, 'file': relative, 'line': line_number,
                      'kind': kind, 'operator': operator, 'old': text, 'new': new,
-                     'test': UNIT_TESTS.get(unit, TOP_TEST)})
+                     'test': test_of(unit)})
         next_id += 1
         print('%s %-7s %-7s %s:%d %s' % (identifier, unit, kind, relative, line_number, operator))
     write_table(table, rows, COLUMNS, HEADER)
@@ -597,6 +627,8 @@ def main():
     parser.add_argument('--rtl', default='rtl', help='source folder, relative to the repository')
     parser.add_argument('--count', type=int, default=30, help='rows the table should hold')
     parser.add_argument('--seed', default='1')
+    parser.add_argument('--unit', action='append', default=[],
+                        help='draw from this unit only (repeatable), by default from every unit')
     parser.add_argument('--remove', metavar='ID', action='append',
                         help='retire this row instead of drawing (repeatable)')
     parser.add_argument('--reason', choices=REASONS)

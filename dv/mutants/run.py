@@ -18,8 +18,9 @@ sys.path.insert(0, HERE)
 from draw import read_table  # noqa: E402
 
 COPIED = ['Makefile', 'rtl', 'dv', 'formal', 'tools', 'include', 'syn']
-FILE_LISTS = ['rtl/nks_large.f', 'rtl/nks_small.f']
+FILE_LISTS = ['rtl/nks_large.f', 'rtl/nks_small.f', 'rtl/nks_qrd_large.f', 'rtl/nks_qrd_small.f']
 CLOSING = re.compile(r'(\d+) passed, (\d+) failed\b')
+RUNNER_FAILED = re.compile(r'^\S+ \S+ FAILED (.*)$', re.MULTILINE)
 MAKE_VARIABLES = ('MAKEFLAGS', 'MFLAGS', 'MAKELEVEL', 'MAKEOVERRIDES')
 
 
@@ -42,11 +43,26 @@ def run(command, log, cwd, limit=None, shell=False):
             return None, True
 
 
-def build_check(folder, path, log):
-    """Lint the module of the changed file in both builds; warnings do not count."""
-    top = os.path.splitext(os.path.basename(path))[0]
-    verilator = os.environ.get('VERILATOR', 'verilator')
+def file_lists(folder, relative):
+    """File lists of the builds that compile the changed file."""
+    found = []
     for file_list in FILE_LISTS:
+        path = os.path.join(folder, file_list)
+        if os.path.exists(path) and relative in open(path).read().split():
+            found.append(file_list)
+    return found
+
+
+def build_check(folder, relative, log):
+    """Lint the module of the changed file in every build that has it; warnings do not count."""
+    top = os.path.splitext(os.path.basename(relative))[0]
+    verilator = os.environ.get('VERILATOR', 'verilator')
+    lists = file_lists(folder, relative)
+    if not lists:
+        with open(log, 'w') as output:
+            output.write('%%Error: %s is in none of %s\n' % (relative, ' '.join(FILE_LISTS)))
+        return False
+    for file_list in lists:
         command = [verilator, '--lint-only', '-Wno-fatal', '-Wno-lint', '-Wno-style',
                    '--top-module', top, '-f', file_list]
         status, _ = run(command, log, folder, limit=600)
@@ -106,11 +122,24 @@ def run_test(folder, row, args):
     command, shell = test_command(row, args.command)
     status, timed_out = run(command, log, folder, limit=args.timeout, shell=shell)
     with open(log, errors='replace') as text:
-        closing = [match for match in CLOSING.finditer(text.read()) if int(match.group(2))]
+        output = text.read()
+    closing = [match for match in CLOSING.finditer(output) if int(match.group(2))]
+    failures = RUNNER_FAILED.findall(output)
     if timed_out:
         return 'time-out', 'stopped after %d s' % args.timeout
     if status == 0:
         return 'survived', last_line(log)
+
+    # the test runner names each failed test, and one stopped at its own limit failed no check
+    if failures:
+        checked = [failure for failure in failures
+                   if any(int(match.group(2)) for match in CLOSING.finditer(failure))]
+        if checked:
+            return 'killed', '%d tests failed, first %s' % (len(failures),
+                                                           checked[0].split(' (log')[0])
+        if all(failure.startswith('timed out after') for failure in failures):
+            return 'time-out', '%d tests %s' % (len(failures), failures[0].split(' (log')[0])
+        return 'build error', 'no failed test reported a failed check: ' + failures[0][:80]
     if closing:
         return 'killed', closing[-1].group(0).strip()
     return 'build error', 'test ended without a failed check: ' + last_line(log)
@@ -146,7 +175,7 @@ def mutant(row, args):
     with open(path, 'w') as changed:
         changed.write('\n'.join(lines))
 
-    if not build_check(folder, path, os.path.join(folder, 'build-check.log')):
+    if not build_check(folder, row['file'], os.path.join(folder, 'build-check.log')):
         result.update(result='build error', seconds=time.time() - started,
                       note=result['note'] + last_line(os.path.join(folder, 'build-check.log'),
                                                       '%Error'))
@@ -239,8 +268,10 @@ def main():
         args.cases = os.path.abspath(args.cases)
 
     # compile and test jobs of each mutant share the cores, and the copies share one cache
-    os.environ.setdefault('DV_JOBS', str(max(1, cores // args.jobs)))
-    os.environ.setdefault('DV_TEST_JOBS', str(max(1, cores // args.jobs)))
+    share = str(max(1, cores // args.jobs))
+    jobs = ('DV_JOBS', 'DV_TEST_JOBS', 'QRD_JOBS', 'QRD_TEST_JOBS', 'STEP_JOBS', 'QRD_RSQRT_JOBS')
+    for name in jobs:
+        os.environ.setdefault(name, share)
     if args.cache:
         os.environ['CCACHE_DIR'] = os.path.abspath(args.cache)
     broken = {}
