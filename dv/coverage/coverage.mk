@@ -23,7 +23,21 @@ COVERAGE_DATA_large := $(BUILD)/dv/coverage/large
 COVERAGE_DATA_small := $(BUILD)/dv/coverage/small
 COVERAGE_DATA_merge := $(COVERAGE_BUILD)/merge-data
 
-.PHONY: coverage coverage-run coverage-report
+# The engine's data come from the test run of its default list on its
+# Verilator models (dv/qrd/qrd.mk), which carry the counters and its cover
+# points. That run leaves no stamp, so its logs are checked instead, and a
+# build whose model is out of date, or whose run did not pass or is older than
+# its model or the list, runs the list again.
+# Its report covers rtl/nks_qrd_*.sv alone, per build and for both together.
+QRD_COVERAGE_BUILDS := large small
+QRD_COVERAGE_TESTS := dv/qrd/tests/tests.list
+QRD_COVERAGE_RTL := rtl/nks_qrd_
+QRD_COVERAGE_POINTS := $(wildcard dv/coverage/nks_qrd_cover_*.sv)
+qrd_coverage_check = $(COVERAGE_PYTHON) dv/coverage/coverage_report.py --check-run $(1) \
+  --tests $(QRD_COVERAGE_TESTS) --logs $(BUILD)/qrd-dv/logs/verilator-$(1) --runs $(BUILD)/qrd-dv/coverage/$(1) \
+  --model $(BUILD)/qrd-dv/verilator-$(1)/Vnks_qrd_top
+
+.PHONY: coverage coverage-run coverage-report coverage-qrd coverage-qrd-run coverage-qrd-report
 
 coverage:
 	@for program in $(VERILATOR) $(VERILATOR_COVERAGE) $(COVERAGE_PYTHON) g++; do \
@@ -32,7 +46,20 @@ coverage:
 	@status=0; \
 	$(MAKE) -f $(COVERAGE_MAKEFILE) coverage-run || status=1; \
 	$(MAKE) -f $(COVERAGE_MAKEFILE) coverage-report || status=1; \
+	$(MAKE) -f $(COVERAGE_MAKEFILE) coverage-qrd-run || status=1; \
+	$(MAKE) -f $(COVERAGE_MAKEFILE) coverage-qrd-report || status=1; \
 	if [ $$status -ne 0 ]; then echo "error: coverage failed" >&2; fi; \
+	exit $$status
+
+# the engine alone
+coverage-qrd:
+	@for program in $(VERILATOR) $(VERILATOR_COVERAGE) $(COVERAGE_PYTHON) g++; do \
+	  command -v $$program > /dev/null || { echo "error: $$program is not on PATH" >&2; exit 1; }; \
+	done
+	@status=0; \
+	$(MAKE) -f $(COVERAGE_MAKEFILE) coverage-qrd-run || status=1; \
+	$(MAKE) -f $(COVERAGE_MAKEFILE) coverage-qrd-report || status=1; \
+	if [ $$status -ne 0 ]; then echo "error: coverage of the engine failed" >&2; fi; \
 	exit $$status
 
 coverage-run:
@@ -65,7 +92,41 @@ coverage-report:
 	@status=0; \
 	$(COVERAGE_PYTHON) dv/coverage/coverage_report.py --goal $(COVERAGE_GOAL) \
 	  --exclusions $(COVERAGE_EXCLUSIONS) --missed $(COVERAGE_BUILD)/missed.txt \
-	  $(foreach set,$(COVERAGE_SETS),--data $(set)=$(COVERAGE_BUILD)/$(set).dat) \
+	  --skip $(QRD_COVERAGE_RTL) $(foreach set,$(COVERAGE_SETS),--data $(set)=$(COVERAGE_BUILD)/$(set).dat) \
 	  > $(COVERAGE_BUILD)/report.txt 2>&1 || status=$$?; \
 	cat $(COVERAGE_BUILD)/report.txt; \
+	exit $$status
+
+coverage-qrd-run:
+	@status=0; \
+	for build in $(QRD_COVERAGE_BUILDS); do \
+	  if ! $(MAKE) -s -q -f dv/qrd/qrd.mk BUILD=$(BUILD) $(BUILD)/qrd-dv/verilator-$$build/Vnks_qrd_top \
+	    || ! $(call qrd_coverage_check,$$build) > /dev/null 2>&1; then \
+	    echo "no passing run of $(QRD_COVERAGE_TESTS) left the engine's $$build data, so it runs again"; \
+	    $(MAKE) -f dv/qrd/qrd.mk qrd-test-verilator-$$build BUILD=$(BUILD) QRD_TESTS=$(QRD_COVERAGE_TESTS) \
+	      || status=1; \
+	  fi; \
+	done; \
+	exit $$status
+
+coverage-qrd-report:
+	@mkdir -p $(COVERAGE_BUILD)
+	@for build in $(QRD_COVERAGE_BUILDS); do \
+	  files=$$($(call qrd_coverage_check,$$build)) || exit 1; \
+	  [ -n "$$files" ] || { echo "error: no coverage data for the engine's $$build build" >&2; exit 1; }; \
+	  $(VERILATOR_COVERAGE) --write $(COVERAGE_BUILD)/qrd-$$build.dat $$files || exit 1; \
+	done
+	$(VERILATOR_COVERAGE) --write $(COVERAGE_BUILD)/qrd-total.dat \
+	  $(foreach build,$(QRD_COVERAGE_BUILDS),$(COVERAGE_BUILD)/qrd-$(build).dat)
+	$(VERILATOR_COVERAGE) --write-info $(COVERAGE_BUILD)/qrd-total.info $(COVERAGE_BUILD)/qrd-total.dat
+	rm -rf $(COVERAGE_BUILD)/qrd-annotated
+	$(VERILATOR_COVERAGE) --annotate $(COVERAGE_BUILD)/qrd-annotated $(COVERAGE_BUILD)/qrd-total.dat \
+	  > $(COVERAGE_BUILD)/qrd-annotate.log
+	@status=0; \
+	$(COVERAGE_PYTHON) dv/coverage/coverage_report.py --goal $(COVERAGE_GOAL) --per-set \
+	  --exclusions $(COVERAGE_EXCLUSIONS) --rtl $(QRD_COVERAGE_RTL) --missed $(COVERAGE_BUILD)/qrd-missed.txt \
+	  $(addprefix --cover-source ,$(QRD_COVERAGE_POINTS)) \
+	  $(foreach build,$(QRD_COVERAGE_BUILDS),--data qrd-$(build)=$(COVERAGE_BUILD)/qrd-$(build).dat) \
+	  > $(COVERAGE_BUILD)/qrd-report.txt 2>&1 || status=$$?; \
+	cat $(COVERAGE_BUILD)/qrd-report.txt; \
 	exit $$status

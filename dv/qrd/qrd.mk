@@ -32,6 +32,11 @@ QRD_HEADERS := dv/qrd/tb/bench.h dv/qrd/tb/stimulus.h dv/qrd/tests/common.h dv/q
   dv/qrd/model/nks_qrd_model.h dv/qrd/model/qrd_cases.h
 QRD_COVERAGE_FLAGS := --coverage-line --coverage-user
 
+# cover points of the test plan, bound into the Verilator models only
+QRD_COVER_BINDS := dv/coverage/nks_qrd_cover_top.sv dv/coverage/nks_qrd_cover_load.sv \
+  dv/coverage/nks_qrd_cover_step.sv dv/coverage/nks_qrd_cover_form.sv dv/coverage/nks_qrd_cover_ring.sv \
+  dv/coverage/nks_qrd_cover_apply.sv dv/coverage/nks_qrd_cover_out.sv
+
 # channel cases, written by the model's make fragment
 QRD_CASES_DIR ?= $(BUILD)/qrd-cases
 QRD_CASE_INPUTS := dv/tests/cases/qrd_channels.list dv/qrd/gen/make_qrd_cases.py
@@ -75,16 +80,18 @@ qrd-dv-build: $(foreach build,$(QRD_BUILDS),$(QRD_DV_BUILD)/verilator-$(build)/V
 
 .SECONDEXPANSION:
 
-$(QRD_DV_BUILD)/verilator-%/Vnks_qrd_top: $$(QRD_FILELIST_$$*) $$(call QRD_RTL,$$*) $(QRD_SOURCES) $(QRD_HEADERS)
+$(QRD_DV_BUILD)/verilator-%/Vnks_qrd_top: $$(QRD_FILELIST_$$*) $$(call QRD_RTL,$$*) $(QRD_COVER_BINDS) $(QRD_SOURCES) \
+  $(QRD_HEADERS) $(QRD_PROPERTY_BINDS)
 	@$(call qrd_need_tools,$(VERILATOR) g++)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(call qrd_flags,$*,$(QRD_COVERAGE_FLAGS)) -Mdir $(@D) > $(@D)/build.log 2>&1 \
+	$(VERILATOR) $(call qrd_flags,$*,$(QRD_COVERAGE_FLAGS) $(QRD_COVER_BINDS) $(QRD_PROPERTY_BINDS)) -Mdir $(@D) > $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; exit 1; }
 
-$(QRD_DV_BUILD)/simulator-%/Vnks_qrd_top: $$(QRD_FILELIST_$$*) $$(call QRD_RTL,$$*) $(QRD_SOURCES) $(QRD_HEADERS)
+$(QRD_DV_BUILD)/simulator-%/Vnks_qrd_top: $$(QRD_FILELIST_$$*) $$(call QRD_RTL,$$*) $(QRD_SOURCES) $(QRD_HEADERS) \
+  $(QRD_PROPERTY_BINDS)
 	@$(call qrd_need_tools,$(firstword $(SIM_VERILATE)) g++)
 	@mkdir -p $(@D)
-	$(SIM_VERILATE) $(call qrd_flags,$*,) -Mdir $(@D) > $(@D)/build.log 2>&1 \
+	$(SIM_VERILATE) $(call qrd_flags,$*,$(QRD_PROPERTY_BINDS)) -Mdir $(@D) > $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; exit 1; }
 
 $(QRD_CASES_DIR)/stamp: $(QRD_CASE_INPUTS)
