@@ -24,7 +24,7 @@ MERGE_MAKEFILE := dv/merge/merge.mk
 # the preprocessing engine
 QRD_TOP := nks_qrd_top
 QRD_BUILDS := large small
-QRD_MAKEFILES := dv/qrd/qrd.mk dv/qrd/model/model.mk dv/qrd/step/step.mk
+QRD_MAKEFILES := dv/qrd/qrd.mk dv/qrd/model/model.mk dv/qrd/step/step.mk dv/chain/chain.mk
 
 # the merge testbench adds its own targets
 -include $(MERGE_MAKEFILE)
@@ -109,6 +109,7 @@ qrd-test: test-files
 	$(MAKE) -f dv/qrd/model/model.mk qrd-model-test qrd-rsqrt-test BUILD=$(BUILD)
 	$(MAKE) -f dv/qrd/step/step.mk qrd-step-test BUILD=$(BUILD)
 	$(MAKE) -f dv/qrd/qrd.mk qrd-test BUILD=$(BUILD)
+	$(MAKE) -f dv/chain/chain.mk chain-test BUILD=$(BUILD)
 
 test-files:
 	@for file in $(DV_MAKEFILE) $(MERGE_MAKEFILE) $(QRD_MAKEFILES); do \

@@ -495,7 +495,13 @@ vector.
 
 Order beats leave in context order from their own 32-entry buffer, which is
 outside the context credits, so an LLR consumer may hold each order beat until
-its context's first LLR appears.
+an LLR beat of its context, or of a later context, appears. A context closed as
+stale, or one without vectors, has no LLR beat of its own.
+
+A context with ``prune`` 1 takes the detector's ALPHA registers in the cycle
+its second header beat crosses to the detector, which software cannot see. The
+ALPHA registers should therefore be written only while no such context is
+between the channel port and the detector.
 
 Admission, rate and latency
 ---------------------------
