@@ -207,3 +207,87 @@ column says which test or run covers each row and whether it has run.
      - The top-level test ``side_residual`` on both builds, which also checks
        the LLR against the metric 2,537, the merge testbench case with the
        same numbers, and random full-K tests at 16-QAM and above.
+
+Preprocessing engine
+--------------------
+
+The plan of the preprocessing engine was given, with the requirements and the
+detector's interface specification, to one reviewer, who worked concrete
+cases through the engine and into the detector. The plan was fixed for each
+finding. The protocol check of the two rings, run before the ring and output
+RTL was written, added P6.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - PR1
+     - Slot A (tag 5) is open in the engine. The first channel beat of
+       context C (tag 7) and vector v (tag 7) are accepted at the same edge,
+       so the engine does not see C and sends v as unmatched. C overtakes v
+       while the detector's vector input is held, the detector closes A as
+       stale and detects v against C, and a TLAST on v closes C too.
+     - high
+     - A context whose first beat was accepted in the same cycle as an
+       unmatched vector's handshake, or later, leaves after that vector.
+     - ``make model`` (counterexamples ``no-hold`` and ``hold-later-only``
+       without the rule, no error with it), the engine's ``same_cycle`` and
+       ``bind_churn`` tests, and the chain's ``same_cycle`` tests with the
+       detector's vector input held, both builds.
+   * - PR2
+     - The engine alone is reset with eight detector slots open. The
+       restarted tag-0 context waits for a detector slot that only a vector
+       can free, and its vectors wait for it. With fewer slots open, new
+       vectors bind to the detector's old tag-0 slot with no error.
+     - high
+     - The engine and the detector share one reset, as the engine's
+       specification states.
+     - The chain's ``reset_traffic`` tests: both blocks reset in mid-traffic,
+       then traffic bit-exact against freshly reset models.
+   * - PR3
+     - One 16-QAM layer, h = 1, N0 = 0.1 and y on the inner and outer
+       boundary: exact max-log gives 0 for the amplitude bit, but the MMSE
+       metric gives 0.8 nat towards the inner point, because it adds
+       ``N0 |x|^2``.
+     - medium
+     - The specification states that MMSE mode gives max-log LLRs of the
+       regularized metric, and zero forcing remains a mode.
+     - ``make perf-qrd-llr``: LLR error of both modes against exact max-log
+       on 4x4 16-QAM.
+   * - PR4
+     - At a 300-cycle context latency a slot lives about 385 cycles, but eight
+       slots at one context every 48 cycles cover 384, so every context
+       stalls and the chain misses four cycles a vector.
+     - medium
+     - Context latency at most 250 cycles and twelve slots.
+     - The engine's ``latency`` tests (178 cycles large, 93 small) and
+       ``rate`` tests, and the chain's ``rate`` tests at 12 vectors a
+       context.
+   * - PR5
+     - Context credits returned only when both the packet and the order beat
+       had left. An LLR consumer that takes order beat k at context k's first
+       LLR holds each credit about 200 cycles longer, and four credits give
+       about 8.9 cycles a vector.
+     - medium
+     - The order beat has its own 32-entry buffer outside the context
+       credits.
+     - The engine's ``order_hold`` tests and the chain's ``order_hold`` tests,
+       whose order consumer takes each beat at its context's first LLR, at
+       full rate.
+   * - P6
+     - Eight contexts are open in the detector, none closed by a vector, and
+       a ninth is open in the engine, which has twelve slots. A vector with
+       the ninth tag binds to it in the engine and closes the eight as
+       stale, but the detector cannot take the ninth context, so the vector
+       and everything behind it wait forever.
+     - high
+     - The first beat of a channel packet also waits while eight engine
+       slots are open, so the vector is unmatched in both blocks.
+     - ``make model`` (counterexample ``no-open-limit`` without the rule, no
+       error with it at three engine slots against two), the engine's and
+       the chain's ``nine_open`` tests.
