@@ -12,11 +12,12 @@ FORMAL_SIM_BUILDS := small large
 FORMAL_BIND := formal/nks_props_bind.sv
 
 # one job per proof, named unit-task, the longest first
-FORMAL_JOBS := nks_merge-order nks_out-order nks_out-hold nks_admit-slots nks_admit-flow nks_admit-cover nks_ctx \
-  nks_merge-banks nks_merge-cover
+FORMAL_JOBS := nks_merge-order nks_qrd_out-order nks_qrd_order-rules nks_out-order nks_qrd_ring-bind \
+  nks_qrd_ring-owner nks_qrd_order-cover nks_qrd_ring-cover nks_out-hold nks_admit-slots nks_admit-flow \
+  nks_admit-cover nks_ctx nks_merge-banks nks_merge-cover nks_qrd_out-hold
 
 .PHONY: formal formal-sim formal-faults $(addprefix formal-,$(FORMAL_JOBS))
-.PHONY: $(addprefix formal-sim-,$(FORMAL_SIM_BUILDS))
+.PHONY: $(addprefix formal-sim-,$(FORMAL_SIM_BUILDS)) $(addprefix formal-sim-qrd-,$(FORMAL_SIM_BUILDS))
 
 FORMAL_PARALLEL ?= $(shell nproc 2> /dev/null || echo 1)
 
@@ -65,7 +66,7 @@ $(addprefix formal-,$(FORMAL_JOBS)): formal-%:
 # simulators.
 FORMAL_SIM_DV := $(BUILD)/dv
 
-formal-sim: $(addprefix formal-sim-,$(FORMAL_SIM_BUILDS))
+formal-sim: $(addprefix formal-sim-,$(FORMAL_SIM_BUILDS)) $(addprefix formal-sim-qrd-,$(FORMAL_SIM_BUILDS))
 
 $(addprefix formal-sim-,$(FORMAL_SIM_BUILDS)): formal-sim-%: $(FORMAL_BIND) formal/sim_tests.list
 	@grep -q '$(FORMAL_BIND)' dv/dv.mk || { echo "error: dv/dv.mk does not bind $(FORMAL_BIND)" >&2; exit 1; }
@@ -75,6 +76,48 @@ $(addprefix formal-sim-,$(FORMAL_SIM_BUILDS)): formal-sim-%: $(FORMAL_BIND) form
 	  $(FORMAL_SIM_DV)/cases $(FORMAL_SIM_BUILD)/logs/verilator-$* $(FORMAL_SIM_TIMEOUT)
 	dv/tests/run_tests.sh $(FORMAL_SIM_DV)/simulator-$*/Vnks_top $* simulator formal/sim_tests.list \
 	  $(FORMAL_SIM_DV)/cases $(FORMAL_SIM_BUILD)/logs/simulator-$* $(FORMAL_SIM_TIMEOUT)
+
+# dv/qrd/qrd.mk adds the engine's bind file to both of its models, so the
+# engine tests that the top-level Makefile runs carry the properties. These
+# tests of its list run on the same models again under both simulators. A
+# model that was built without the bind file is built again, because make
+# cannot tell it from one built with it.
+QRD_PROPERTY_BINDS := formal/nks_qrd_props_bind.sv
+export QRD_PROPERTY_BINDS
+
+QRD_FORMAL_SIM_TESTS := dv/qrd/tests/tests.list
+QRD_FORMAL_SIM_SEEDS ?= 11 67 71 73 75 81 111 163 167 171 173 175 181
+QRD_FORMAL_SIM_DV := $(BUILD)/qrd-dv
+QRD_FORMAL_SIM_LIST := $(FORMAL_SIM_BUILD)/qrd_tests.list
+QRD_FORMAL_SIM_SIMULATORS := verilator simulator
+
+# the chosen lines, by seed, each of which must run under both simulators
+$(QRD_FORMAL_SIM_LIST): $(QRD_FORMAL_SIM_TESTS) $(FORMAL_MAKEFILE)
+	@mkdir -p $(@D)
+	awk -v seeds="$(QRD_FORMAL_SIM_SEEDS)" 'BEGIN { split(seeds, list, " "); for (i in list) wanted[list[i]] = 1 } \
+	  $$1 !~ /^#/ && ($$4 in wanted) { print; found[$$4] = 1 } \
+	  END { for (s in wanted) if (!(s in found)) { print "error: no test with seed " s > "/dev/stderr"; exit 1 } }' \
+	  $< > $@.part
+	@if awk '$$2 != "vs" { exit 1 }' $@.part; then mv $@.part $@; \
+	  else echo "error: a chosen test does not run under both simulators" >&2; rm -f $@.part; exit 1; fi
+
+$(addprefix formal-sim-qrd-,$(FORMAL_SIM_BUILDS)): formal-sim-qrd-%: $(QRD_PROPERTY_BINDS) $(QRD_FORMAL_SIM_LIST)
+	@for simulator in $(QRD_FORMAL_SIM_SIMULATORS); do \
+	  folder=$(QRD_FORMAL_SIM_DV)/$$simulator-$*; \
+	  if [ -e $$folder/Vnks_qrd_top ] && ! grep -qs '$(QRD_PROPERTY_BINDS)' $$folder/Vnks_qrd_top__verFiles.dat; then \
+	    rm -f $$folder/Vnks_qrd_top; \
+	  fi; \
+	done
+	$(MAKE) -f dv/qrd/qrd.mk $(foreach simulator,$(QRD_FORMAL_SIM_SIMULATORS),$(QRD_FORMAL_SIM_DV)/$(simulator)-$*/Vnks_qrd_top) \
+	  BUILD=$(BUILD) QRD_PROPERTY_BINDS=$(QRD_PROPERTY_BINDS)
+	@for simulator in $(QRD_FORMAL_SIM_SIMULATORS); do \
+	  grep -qs '$(QRD_PROPERTY_BINDS)' $(QRD_FORMAL_SIM_DV)/$$simulator-$*/Vnks_qrd_top__verFiles.dat \
+	    || { echo "error: the $$simulator model of the $* build lacks $(QRD_PROPERTY_BINDS)" >&2; exit 1; }; \
+	done
+	@for simulator in $(QRD_FORMAL_SIM_SIMULATORS); do \
+	  dv/tests/run_tests.sh $(QRD_FORMAL_SIM_DV)/$$simulator-$*/Vnks_qrd_top $* $$simulator $(QRD_FORMAL_SIM_LIST) \
+	    $(BUILD)/qrd-cases $(FORMAL_SIM_BUILD)/logs/qrd-$$simulator-$* $(FORMAL_SIM_TIMEOUT) || exit 1; \
+	done
 
 # each planted fault must end in a counterexample
 formal-faults: formal/faults.tsv formal/plant_faults.py

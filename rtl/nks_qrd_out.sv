@@ -2,7 +2,12 @@ module nks_qrd_out
   import nks_qrd_pkg::*;
 #(
     parameter type cbeat_t = nks_qrd_cbeat_t,
-    parameter type zbeat_t = nks_qrd_zbeat_t
+    parameter type zbeat_t = nks_qrd_zbeat_t,
+    parameter int RING_SLOTS = SLOTS,
+    parameter int PACKET_BEATS = DET_BEATS,
+    parameter int CONTEXT_ENTRIES = CTX_DEPTH,
+    parameter int VECTOR_ENTRIES = VEC_DEPTH,
+    parameter int ORDER_ENTRIES = ORDER_DEPTH
 ) (
     input logic clk,
     input logic rst_n,
@@ -42,23 +47,23 @@ module nks_qrd_out
     output logic              busy_o
 );
 
-  localparam int CTX_PTR_W = $clog2(CTX_DEPTH);
+  localparam int CTX_PTR_W = $clog2(CONTEXT_ENTRIES);
   localparam int CTX_COUNT_W = CTX_PTR_W + 1;
-  localparam int BEAT_W = $clog2(DET_BEATS);
-  localparam logic [BEAT_W-1:0] LAST_BEAT = BEAT_W'(DET_BEATS - 1);
+  localparam int BEAT_W = $clog2(PACKET_BEATS);
+  localparam logic [BEAT_W-1:0] LAST_BEAT = BEAT_W'(PACKET_BEATS - 1);
 
   // at most one packet per slot is buffered
-  localparam int PACKET_DEPTH = 16;
+  localparam int PACKET_DEPTH = 1 << $clog2(RING_SLOTS);
   localparam int PACKET_PTR_W = $clog2(PACKET_DEPTH);
 
   // every vector in the engine may be unmatched, in the receive buffer or under a vector credit
-  localparam int BARRIER_DEPTH = 32;
+  localparam int BARRIER_DEPTH = 1 << $clog2(RX_DEPTH + VECTOR_ENTRIES);
   localparam int BARRIER_PTR_W = $clog2(BARRIER_DEPTH);
   localparam int BARRIER_COUNT_W = BARRIER_PTR_W + 1;
 
-  localparam int VEC_PTR_W = $clog2(VEC_DEPTH);
+  localparam int VEC_PTR_W = $clog2(VECTOR_ENTRIES);
   localparam int VEC_COUNT_W = VEC_PTR_W + 1;
-  localparam int ORD_PTR_W = $clog2(ORDER_DEPTH);
+  localparam int ORD_PTR_W = $clog2(ORDER_ENTRIES);
   localparam int ORD_COUNT_W = ORD_PTR_W + 1;
 
   typedef struct packed {
@@ -158,7 +163,7 @@ module nks_qrd_out
   // 64 words of 64 bits stay in flops, and the read register is the port register
   nks_ram_1r1w #(
       .WIDTH(CTX_DATA_W),
-      .DEPTH(CTX_DEPTH)
+      .DEPTH(CONTEXT_ENTRIES)
   ) u_ctx_buffer (
       .clk(clk),
       .wr_en_i(cbeat_valid_i),
@@ -202,7 +207,7 @@ module nks_qrd_out
 
   nks_ram_1r1w #(
       .WIDTH(ZBEAT_W),
-      .DEPTH(VEC_DEPTH)
+      .DEPTH(VECTOR_ENTRIES)
   ) u_vec_buffer (
       .clk(clk),
       .wr_en_i(zbeat_valid_i),
@@ -248,7 +253,7 @@ module nks_qrd_out
 
   nks_ram_1r1w #(
       .WIDTH(ORD_DATA_W),
-      .DEPTH(ORDER_DEPTH)
+      .DEPTH(ORDER_ENTRIES)
   ) u_ord_buffer (
       .clk(clk),
       .wr_en_i(obeat_valid_i),
@@ -295,13 +300,13 @@ module nks_qrd_out
 
 `ifndef SYNTHESIS
 
-  if ((1 << CTX_PTR_W) != CTX_DEPTH || (1 << VEC_PTR_W) != VEC_DEPTH
-      || (1 << ORD_PTR_W) != ORDER_DEPTH)
+  if ((1 << CTX_PTR_W) != CONTEXT_ENTRIES || (1 << VEC_PTR_W) != VECTOR_ENTRIES
+      || (1 << ORD_PTR_W) != ORDER_ENTRIES)
   begin : g_depth_check
     $error("output buffer depths must be powers of two");
   end
 
-  if (PACKET_DEPTH < SLOTS) begin : g_packet_check
+  if (PACKET_DEPTH < RING_SLOTS) begin : g_packet_check
     $error("the packet queue must hold one packet per slot");
   end
 
@@ -344,15 +349,15 @@ module nks_qrd_out
   // admission and apply take credits first, so no buffer overflows
   ctx_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cbeat_valid_i |-> ctx_count_q + CTX_COUNT_W'(ctx_tvalid) < CTX_COUNT_W'(CTX_DEPTH));
+    cbeat_valid_i |-> ctx_count_q + CTX_COUNT_W'(ctx_tvalid) < CTX_COUNT_W'(CONTEXT_ENTRIES));
 
   vec_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-    zbeat_valid_i |-> vec_count_q + VEC_COUNT_W'(vec_tvalid) < VEC_COUNT_W'(VEC_DEPTH));
+    zbeat_valid_i |-> vec_count_q + VEC_COUNT_W'(vec_tvalid) < VEC_COUNT_W'(VECTOR_ENTRIES));
 
   ord_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-    obeat_valid_i |-> ord_count_q + ORD_COUNT_W'(ord_tvalid) < ORD_COUNT_W'(ORDER_DEPTH));
+    obeat_valid_i |-> ord_count_q + ORD_COUNT_W'(ord_tvalid) < ORD_COUNT_W'(ORDER_ENTRIES));
 
   barrier_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -396,13 +401,14 @@ module nks_qrd_out
         |-> cbeat_i.seq == write_seq_q + 1'b1);
 
   packet_queue_bounds :
-  assert property (@(posedge clk) disable iff (!rst_n) packets_q <= (PACKET_PTR_W + 1)'(SLOTS));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    packets_q <= (PACKET_PTR_W + 1)'(RING_SLOTS));
 
   // barriers lie within one ring of slots of the packet they are compared with
   barrier_near_packet :
   assert property (@(posedge clk) disable iff (!rst_n)
     ctx_count_q != '0 && ctx_rd_beat_q == '0 && barrier_count_q != '0
-        |-> seq_ahead <= SEQ_W'(SLOTS) || seq_ahead >= SEQ_W'(-SLOTS));
+        |-> seq_ahead <= SEQ_W'(RING_SLOTS) || seq_ahead >= SEQ_W'(-RING_SLOTS));
 
   // no packet leaves ahead of an earlier unmatched vector
   logic port_first_q;

@@ -1,7 +1,10 @@
 module nks_qrd_ring
   import nks_qrd_pkg::*;
 #(
-    parameter type bind_t = nks_qrd_bind_t
+    parameter type bind_t = nks_qrd_bind_t,
+    parameter int RING_SLOTS = SLOTS,
+    parameter int OPEN_LIMIT = DET_SLOTS,
+    parameter int VECTOR_CREDITS = VEC_DEPTH
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,11 +27,11 @@ module nks_qrd_ring
     output bind_t head_o,
     input  logic  head_pop_i,
 
-    output logic [ SLOTS-1:0] slot_left_o,
-    input  logic              left_valid_i,
-    input  logic [SLOT_W-1:0] left_slot_i,
-    input  logic              zdone_valid_i,
-    input  logic [SLOT_W-1:0] zdone_slot_i,
+    output logic [RING_SLOTS-1:0] slot_left_o,
+    input  logic                  left_valid_i,
+    input  logic [    SLOT_W-1:0] left_slot_i,
+    input  logic                  zdone_valid_i,
+    input  logic [    SLOT_W-1:0] zdone_slot_i,
 
     output logic             barrier_valid_o,
     output logic [SEQ_W-1:0] barrier_seq_o,
@@ -39,20 +42,20 @@ module nks_qrd_ring
 );
 
   // bound vectors owe their z from the receive buffer and from every vector credit
-  localparam int PENDING_MAX = RX_DEPTH + VEC_DEPTH;
+  localparam int PENDING_MAX = RX_DEPTH + VECTOR_CREDITS;
   localparam int PENDING_W = $clog2(PENDING_MAX + 1);
-  localparam int SLOT_COUNT_W = $clog2(SLOTS + 1);
-  localparam logic [SLOT_W-1:0] LAST_SLOT = SLOT_W'(SLOTS - 1);
+  localparam int SLOT_COUNT_W = $clog2(RING_SLOTS + 1);
+  localparam logic [SLOT_W-1:0] LAST_SLOT = SLOT_W'(RING_SLOTS - 1);
 
   function automatic logic [SLOT_W-1:0] ring_next(input logic [SLOT_W-1:0] slot);
     return (slot == LAST_SLOT) ? '0 : slot + 1'b1;
   endfunction
 
-  logic [SLOTS-1:0] allocated_q;
-  logic [SLOTS-1:0] open_q;
-  logic [SLOTS-1:0] left_q;
-  logic [TAG_W-1:0] tag_q[SLOTS];
-  logic [PENDING_W-1:0] pending_q[SLOTS];
+  logic [RING_SLOTS-1:0] allocated_q;
+  logic [RING_SLOTS-1:0] open_q;
+  logic [RING_SLOTS-1:0] left_q;
+  logic [TAG_W-1:0] tag_q[RING_SLOTS];
+  logic [PENDING_W-1:0] pending_q[RING_SLOTS];
   logic [SLOT_W-1:0] alloc_ptr_q;
   logic [SEQ_W-1:0] alloc_seq_q;
   logic [SLOT_W-1:0] oldest_q;
@@ -66,14 +69,14 @@ module nks_qrd_ring
     open_count = '0;
     free_count = '0;
     next_allocated = 1'b0;
-    for (int s = 0; s < SLOTS; s++) begin
+    for (int s = 0; s < RING_SLOTS; s++) begin
       open_count = open_count + SLOT_COUNT_W'(open_q[s]);
       free_count = free_count + SLOT_COUNT_W'(!allocated_q[s]);
       if (alloc_ptr_q == SLOT_W'(s)) next_allocated = allocated_q[s];
     end
   end
 
-  assign alloc_ready_o = enable_i && !next_allocated && open_count < SLOT_COUNT_W'(DET_SLOTS);
+  assign alloc_ready_o = enable_i && !next_allocated && open_count < SLOT_COUNT_W'(OPEN_LIMIT);
   assign alloc_slot_o  = alloc_ptr_q;
   assign alloc_seq_o   = alloc_seq_q;
 
@@ -81,8 +84,8 @@ module nks_qrd_ring
   // The open slots form one run of the ring from oldest_q, so the oldest match is the lowest
   // match at or above oldest_q, or failing that the lowest match below it.
   logic push;
-  logic [SLOTS-1:0] match;
-  logic [SLOTS-1:0] from_oldest;
+  logic [RING_SLOTS-1:0] match;
+  logic [RING_SLOTS-1:0] from_oldest;
   logic upper_found;
   logic lower_found;
   logic [SLOT_W-1:0] upper_slot;
@@ -90,8 +93,8 @@ module nks_qrd_ring
   logic found;
   logic [SLOT_W-1:0] target;
   logic stale;
-  logic [SLOTS-1:0] older;
-  logic [SLOTS-1:0] closing;
+  logic [RING_SLOTS-1:0] older;
+  logic [RING_SLOTS-1:0] closing;
   logic oldest_match;
 
   always_comb begin
@@ -100,7 +103,7 @@ module nks_qrd_ring
     upper_slot   = '0;
     lower_slot   = '0;
     oldest_match = 1'b0;
-    for (int s = SLOTS - 1; s >= 0; s--) begin
+    for (int s = RING_SLOTS - 1; s >= 0; s--) begin
       match[s] = open_q[s] && tag_q[s] == rx_tuser_i;
       from_oldest[s] = SLOT_W'(s) >= oldest_q;
       if (SLOT_W'(s) == oldest_q) oldest_match = match[s];
@@ -121,7 +124,7 @@ module nks_qrd_ring
 
   // every open slot older than the target closes as stale, and the target on TLAST
   always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
+    for (int s = 0; s < RING_SLOTS; s++) begin
       if (upper_found) older[s] = from_oldest[s] && SLOT_W'(s) < target;
       else older[s] = from_oldest[s] || SLOT_W'(s) < target;
       closing[s] = push && found && (older[s] || (SLOT_W'(s) == target && rx_tlast_i));
@@ -134,10 +137,10 @@ module nks_qrd_ring
   assign unmatched_err_o = push && !found;
 
   // slot states
-  logic [SLOTS-1:0] freeing;
+  logic [RING_SLOTS-1:0] freeing;
 
   always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
+    for (int s = 0; s < RING_SLOTS; s++) begin
       freeing[s] = allocated_q[s] && !open_q[s] && left_q[s] && pending_q[s] == '0;
     end
   end
@@ -147,7 +150,7 @@ module nks_qrd_ring
       allocated_q <= '0;
       open_q <= '0;
       left_q <= '0;
-      for (int s = 0; s < SLOTS; s++) begin
+      for (int s = 0; s < RING_SLOTS; s++) begin
         tag_q[s] <= '0;
         pending_q[s] <= '0;
       end
@@ -155,7 +158,7 @@ module nks_qrd_ring
       alloc_seq_q <= '0;
       oldest_q <= '0;
     end else begin
-      for (int s = 0; s < SLOTS; s++) begin
+      for (int s = 0; s < RING_SLOTS; s++) begin
         if (alloc_valid_i && alloc_ptr_q == SLOT_W'(s)) begin
           allocated_q[s] <= 1'b1;
           open_q[s] <= 1'b1;
@@ -251,7 +254,7 @@ module nks_qrd_ring
   assert property (@(posedge clk) disable iff (!rst_n) alloc_valid_i |-> alloc_ready_o);
 
   open_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) open_count <= SLOT_COUNT_W'(DET_SLOTS));
+  assert property (@(posedge clk) disable iff (!rst_n) open_count <= SLOT_COUNT_W'(OPEN_LIMIT));
 
   open_only_allocated :
   assert property (@(posedge clk) disable iff (!rst_n) (open_q & ~allocated_q) == '0);
@@ -262,7 +265,7 @@ module nks_qrd_ring
 
   zdone_only_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
-    zdone_valid_i |-> 32'(zdone_slot_i) < SLOTS && pending_q[zdone_slot_i] != '0);
+    zdone_valid_i |-> 32'(zdone_slot_i) < RING_SLOTS && pending_q[zdone_slot_i] != '0);
 
   pointer_in_ring :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -274,13 +277,13 @@ module nks_qrd_ring
 
   open_run_reaches_pointer :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (run_end >= (SLOT_W + 1)'(SLOTS) ? run_end - (SLOT_W + 1)'(SLOTS) : run_end)
+    (run_end >= (SLOT_W + 1)'(RING_SLOTS) ? run_end - (SLOT_W + 1)'(RING_SLOTS) : run_end)
         == {1'b0, alloc_ptr_q});
 
-  for (genvar s = 0; s < SLOTS; s++) begin : g_slot_check
+  for (genvar s = 0; s < RING_SLOTS; s++) begin : g_slot_check
     open_run_contiguous :
     assert property (@(posedge clk) disable iff (!rst_n)
-      open_q[s] && SLOT_W'(s) != oldest_q |-> open_q[s == 0 ? SLOTS - 1 : s - 1]);
+      open_q[s] && SLOT_W'(s) != oldest_q |-> open_q[s == 0 ? RING_SLOTS - 1 : s - 1]);
 
     free_slot_idle :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -303,7 +306,7 @@ module nks_qrd_ring
 
   no_younger_close_than_target :
   assert property (@(posedge clk) disable iff (!rst_n)
-    push && found |-> (closing & ~older) == (rx_tlast_i ? SLOTS'(1) << target : '0));
+    push && found |-> (closing & ~older) == (rx_tlast_i ? RING_SLOTS'(1) << target : '0));
 
   // receive buffer
   no_push_when_full :

@@ -32,6 +32,9 @@ QRD_HEADERS := dv/qrd/tb/bench.h dv/qrd/tb/stimulus.h dv/qrd/tests/common.h dv/q
   dv/qrd/model/nks_qrd_model.h dv/qrd/model/qrd_cases.h
 QRD_COVERAGE_FLAGS := --coverage-line --coverage-user
 
+# the engine's properties as concurrent assertions, in both models
+QRD_PROPERTY_BINDS ?= formal/nks_qrd_props_bind.sv
+
 # cover points of the test plan, bound into the Verilator models only
 QRD_COVER_BINDS := dv/coverage/nks_qrd_cover_top.sv dv/coverage/nks_qrd_cover_load.sv \
   dv/coverage/nks_qrd_cover_step.sv dv/coverage/nks_qrd_cover_form.sv dv/coverage/nks_qrd_cover_ring.sv \
