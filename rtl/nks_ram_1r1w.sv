@@ -75,9 +75,11 @@ module nks_ram_1r1w #(
   end else begin : g_flops
     logic [WIDTH-1:0] memory[DEPTH];
 
+    // A depth below the address range would read an unknown word past the end, which the
+    // equivalence check cannot match, so such a read returns zero. At a power of two it folds away.
     always_ff @(posedge clk) begin
       if (wr_en_i) memory[wr_addr_i] <= wr_data_i;
-      if (rd_en_i) rd_data_o <= memory[rd_addr_i];
+      if (rd_en_i) rd_data_o <= (32'(rd_addr_i) < DEPTH) ? memory[rd_addr_i] : '0;
     end
   end
 
