@@ -1,9 +1,11 @@
 #!/usr/bin/env bash
 # usage: equiv.sh WORK_DIR FILE_LIST SDC TIME_LIMIT MEMORY_GB THREADS JOBS LIBERTY...
 #        equiv.sh part WORK_DIR MODULE TIME_LIMIT MEMORY_GB THREADS
+#        equiv.sh netlist WORK_DIR SYNTH_DIR NETLIST TIME_LIMIT MEMORY_GB THREADS LIBERTY...
+# The top module is NKS_TOP, nks_top when it is unset.
 set -euo pipefail
 
-top=nks_top
+top=${NKS_TOP:-nks_top}
 tools=$(dirname "$(realpath "$0")")
 
 tenths_since() {
@@ -70,10 +72,70 @@ JOB
   echo "$module exit $status $(seconds_of "$synth_time") $(seconds_of "$(tenths_since "$start")")" > "$part/result.txt"
 }
 
+# one flat job on a whole netlist, against the reference and with the stages of its synthesis
+# It writes result.txt as "exit STATUS SECONDS VERDICT" and exits with the status of the check.
+run_netlist() {
+  local work=$1 synth=$2 netlist=$3 limit=$4 memory=$5 threads=$6
+  shift 6
+  local start status=0 verdict
+
+  [ $# -gt 0 ] || { echo "error: no Liberty files given" >&2; exit 5; }
+  for input in "$synth/reference.v" "$synth/reference.v.boxes" "$synth/stages" "$netlist"; do
+    [ -e "$input" ] || { echo "error: $input is missing" >&2; exit 5; }
+  done
+  command -v eqcheck > /dev/null || { echo "error: eqcheck is not on PATH" >&2; exit 5; }
+
+  rm -rf "$work"
+  mkdir -p "$work/in"
+  work=$(realpath "$work")
+  cp "$synth/reference.v" "$synth/reference.v.boxes" "$work/in/"
+  cp "$netlist" "$work/in/netlist.v"
+  cp -r "$synth/stages" "$work/in/stages"
+  for lib in "$@"; do
+    realpath "$lib"
+  done > "$work/lib_files"
+
+  cat > "$work/job.yaml" <<JOB
+input_paths:
+  - ['in/reference.v', 'in/reference.v.boxes']
+  - ['in/netlist.v', 'in/reference.v.boxes']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [$(sed "s/.*/'&'/" "$work/lib_files" | paste -sd, | sed 's/,/, /g')]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['clk']
+hints: ['in/stages']
+budget_wall_s: $limit
+budget_rss_gb: $memory
+threads: $threads
+report_json: report.json
+log_file: eqcheck.log
+JOB
+
+  start=$(date +%s)
+  (cd "$work" && timeout $((limit + 120)) eqcheck --config job.yaml > run.log 2>&1) || status=$?
+  verdict=NO_REPORT
+  if [ -f "$work/report.json" ]; then
+    verdict=$(python3 -c 'import json, sys; print(json.load(open(sys.argv[1])).get("verdict", "UNKNOWN").replace(" ", "_"))' \
+      "$work/report.json")
+  fi
+  echo "exit $status $(($(date +%s) - start)) $verdict" > "$work/result.txt"
+  return $status
+}
+
 if [ "${1:-}" = part ]; then
   shift
   run_part "$@"
   exit 0
+fi
+
+if [ "${1:-}" = netlist ]; then
+  shift
+  status=0
+  run_netlist "$@" || status=$?
+  exit $status
 fi
 
 work=$1
