@@ -1,21 +1,27 @@
 export PLATFORM = asap7
-export DESIGN_NAME = nks_top
 
-# one configuration for both builds, small unless NKS_BUILD names another
+# one configuration for every build, the detector's small build unless NKS_BUILD names another
+# (small, large, qrd-small or qrd-large)
 NKS_BUILD ?= small
+NKS_DESIGN ?= $(if $(filter qrd-%,$(NKS_BUILD)),nks_qrd_top,nks_top)
+NKS_FILE_LIST ?= rtl/$(subst -,_,nks_$(NKS_BUILD)).f
+export DESIGN_NAME = $(NKS_DESIGN)
 export DESIGN_NICKNAME = nks_$(NKS_BUILD)
 
 PROJECT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+NKS_SOURCES := $(file < $(PROJECT_DIR)/$(NKS_FILE_LIST))
 
 # sources in file list order, without the macro models
-export VERILOG_FILES = $(addprefix $(PROJECT_DIR)/,$(filter-out rtl/models/%,$(filter %.sv,$(file < $(PROJECT_DIR)/rtl/nks_$(NKS_BUILD).f))))
-export VERILOG_DEFINES = $(if $(filter small,$(NKS_BUILD)),-DNKS_BUILD_SMALL)
+export VERILOG_FILES = $(addprefix $(PROJECT_DIR)/,$(filter-out rtl/models/%,$(filter %.sv,$(NKS_SOURCES))))
+export VERILOG_DEFINES = $(if $(filter +define+NKS_BUILD_SMALL,$(NKS_SOURCES)),-DNKS_BUILD_SMALL)
 export SYNTH_HDL_FRONTEND = slang
 export SDC_FILE = $(PROJECT_DIR)/syn/constraints.sdc
 
-# output buffer behind the RAM wrapper
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
+# macros that the RAM wrapper maps
+# The engine's small build keeps every array at or under 4,096 bits, so it has none.
+NKS_MACROS ?= $(if $(filter qrd-small,$(NKS_BUILD)),,fakeregfile_64x64)
+export ADDITIONAL_LEFS = $(foreach macro,$(NKS_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(NKS_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 

@@ -13,8 +13,9 @@ QRD_FLOW_BUILDS := qrd-large qrd-small
 QRD_FLOW_TOP := nks_qrd_top
 qrd_flow_list = rtl/nks_qrd_$(1:qrd-%=%).f
 
-.PHONY: synth pnr eqcheck gls $(addprefix synth-,$(FLOW_BUILDS) $(QRD_FLOW_BUILDS)) $(addprefix pnr-,$(FLOW_BUILDS))
-.PHONY: $(addprefix eqcheck-,$(FLOW_BUILDS))
+.PHONY: synth pnr eqcheck gls $(addprefix synth-,$(FLOW_BUILDS) $(QRD_FLOW_BUILDS))
+.PHONY: $(addprefix pnr-,$(FLOW_BUILDS) $(QRD_FLOW_BUILDS))
+.PHONY: $(addprefix eqcheck-,$(FLOW_BUILDS) $(QRD_FLOW_BUILDS))
 
 synth: $(addprefix synth-,$(FLOW_BUILDS) $(QRD_FLOW_BUILDS))
 pnr: pnr-small
@@ -46,7 +47,11 @@ PNR_TIME_LIMIT ?= 5400
 PNR_MEMORY_GB ?= 0
 PNR_BOUND = python3 syn/run_bounded.py --time $(PNR_TIME_LIMIT) --memory-gb $(PNR_MEMORY_GB)
 
+# the netlist comes first, so it is the recipe's $<
+# syn/config.mk takes the engine's top and file list from the build name
 $(addprefix pnr-,$(FLOW_BUILDS)): pnr-%: $(or $(PNR_NETLIST),$(BUILD)/synth-%/nks_top.v) syn/config.mk syn/run_bounded.py
+$(addprefix pnr-,$(QRD_FLOW_BUILDS)): pnr-%: $(or $(PNR_NETLIST),$(BUILD)/synth-%/$(QRD_FLOW_TOP).v) syn/config.mk syn/run_bounded.py
+$(addprefix pnr-,$(FLOW_BUILDS) $(QRD_FLOW_BUILDS)): pnr-%:
 	@$(call need,$(PNR) python3)
 	@[ -n "$(FLOW_HOME)" ] && [ -f "$(FLOW_HOME)/Makefile" ] || { echo "error: FLOW_HOME does not hold the flow" >&2; exit 1; }
 	@rm -rf $(BUILD)/pnr-$*
@@ -62,6 +67,41 @@ $(addprefix pnr-,$(FLOW_BUILDS)): pnr-%: $(or $(PNR_NETLIST),$(BUILD)/synth-%/nk
 $(addprefix eqcheck-,$(FLOW_BUILDS)): eqcheck-%: rtl/nks_%.f $(FLOW_SDC)
 	@$(call need,$(EQUIV) $(SYNTH) python3)
 	$(call equiv_run,$(BUILD)/eqcheck-$*,$<,$(FLOW_SDC),$(SLOW_LIBS) $(MACRO_LIBS))
+
+# the engine: the routed netlist in one job when its layout is newer than the RTL, and module by module
+# when there is no such layout or the job reaches no verdict within its limits
+qrd_routed_netlist = $(BUILD)/pnr-$(1)/results/asap7/nks_$(1)/base/6_final.v
+
+$(addprefix eqcheck-,$(QRD_FLOW_BUILDS)): eqcheck-qrd-%: rtl/nks_qrd_%.f $(FLOW_SDC)
+	@$(call need,$(EQUIV) $(SYNTH) python3)
+	@mkdir -p $(BUILD)/eqcheck-qrd-$*
+	@routed=$(call qrd_routed_netlist,qrd-$*); record=$(BUILD)/eqcheck-qrd-$*/routed.txt; proved=0; \
+	sources="$< $(call flow_rtl,qrd_$*) $(BUILD)/synth-qrd-$*/reference.v"; \
+	if [ ! -f $$routed ]; then \
+	  echo "routed netlist: none, so the qrd-$* build is checked module by module" | tee $$record; \
+	elif [ -n "$$(find $$sources -newer $$routed 2> /dev/null)" ] || ! ls $$sources > /dev/null 2>&1; then \
+	  echo "routed netlist: older than the RTL or its reference, so the qrd-$* build is checked module by module" \
+	    | tee $$record; \
+	else \
+	  status=0; \
+	  NKS_TOP=$(QRD_FLOW_TOP) $(call equiv_netlist_run,$(BUILD)/eqcheck-qrd-$*/routed,$(BUILD)/synth-qrd-$*,$$routed,\
+	    $(SLOW_LIBS) $(MACRO_LIBS)) || status=$$?; \
+	  code=$$status; seconds=-; verdict=NO_RESULT; \
+	  read -r _ code seconds verdict 2> /dev/null < $(BUILD)/eqcheck-qrd-$*/routed/result.txt || true; \
+	  echo "routed netlist: $$verdict, exit status $$code after $$seconds s, limits $(EQUIV_ROUTED_TIME_LIMIT) s and" \
+	    "$(EQUIV_ROUTED_MEMORY_GB) GB" | tee $$record; \
+	  if [ $$status -eq 0 ]; then \
+	    proved=1; \
+	  elif ! echo " $(EQUIV_NO_ANSWER) " | grep -q " $$status "; then \
+	    tail -n 20 $(BUILD)/eqcheck-qrd-$*/routed/run.log; \
+	    echo "error: the routed netlist of the qrd-$* build failed its check with status $$status" >&2; exit 1; \
+	  fi; \
+	fi; \
+	if [ $$proved -eq 1 ]; then \
+	  echo "equivalence passed: the routed netlist of the qrd-$* build"; \
+	else \
+	  NKS_TOP=$(QRD_FLOW_TOP) $(call equiv_run,$(BUILD)/eqcheck-qrd-$*/modules,$<,$(FLOW_SDC),$(SLOW_LIBS) $(MACRO_LIBS)); \
+	fi
 
 # small-build netlist from unknown state: two resets, register accesses and traffic with faults against the model
 GLS_BUILD = $(BUILD)/gls
@@ -88,5 +128,38 @@ gls: $(call flow_netlist,small) dv/gls/nks_gls_tb.sv $(GLS_SOURCES)
 	      || { tail -n 30 $$dir/gls.log; echo "error: seed $$seed gave no line matching $$pattern" >&2; exit 1; }; \
 	  done; \
 	  grep -E '^(phase|first reset|second reset|LLR payload|gate-level test)' $$dir/gls.log; \
+	  echo "seed $$seed took $$(( $$(date +%s) - start )) s"; \
+	done
+
+# the engine's small-build netlist from unknown state: two resets, register accesses and traffic with faults
+# against the engine's model
+GLS_QRD_BUILD = $(BUILD)/gls-qrd
+GLS_QRD_SEEDS ?= 7 21 42
+GLS_QRD_CONTEXTS ?= 12
+GLS_QRD_SOURCES := dv/qrd/gls/qrd_gls_vectors.cpp dv/qrd/tb/stimulus.cpp dv/qrd/model/nks_qrd_model.cpp
+GLS_QRD_HEADERS := dv/qrd/tb/stimulus.h dv/qrd/model/nks_qrd_model.h
+GLS_QRD_PHASE = '^phase $(1): ([0-9]+) of \1 context beats, ([0-9]+) of \2 vectors, ([0-9]+) of \3 order beats$$'
+GLS_QRD_SUMMARY := $(call GLS_QRD_PHASE,1) $(call GLS_QRD_PHASE,3) \
+  '^phase 2: [0-9]+ of [0-9]+ context beats, [0-9]+ of [0-9]+ vectors, [0-9]+ of [0-9]+ order beats before the reset$$' \
+  '^first reset: E0 at edge ' '^second reset: E0 at edge ' \
+  '^gate-level test seed [0-9]+: [0-9]+ beats checked, [0-9]+ checks, 0 errors, [0-9]+ cycles$$'
+
+.PHONY: gls-qrd
+gls-qrd: $(BUILD)/synth-qrd-small/$(QRD_FLOW_TOP).v dv/qrd/gls/nks_qrd_gls_tb.sv $(GLS_QRD_SOURCES) $(GLS_QRD_HEADERS)
+	@$(call need,g++ $(firstword $(SIM_RUN)))
+	@mkdir -p $(GLS_QRD_BUILD)
+	g++ -std=c++17 -O1 -DNKS_BUILD_SMALL -Idv/qrd/model -Idv/qrd/tb $(GLS_QRD_SOURCES) -o $(GLS_QRD_BUILD)/qrd_gls_vectors
+	@for seed in $(GLS_QRD_SEEDS); do \
+	  dir=$(GLS_QRD_BUILD)/seed-$$seed; rm -rf $$dir; mkdir -p $$dir/stimulus; \
+	  $(GLS_QRD_BUILD)/qrd_gls_vectors $$dir/stimulus $$seed $(GLS_QRD_CONTEXTS) || exit 1; \
+	  start=$$(date +%s); \
+	  $(call gls_run,nks_qrd_gls_tb,$(GLS_QRD_BUILD),dv/qrd/gls/nks_qrd_gls_tb.sv $<,\
+	    +vectors=$$dir/stimulus +seed=$$seed) > $$dir/gls.log 2>&1 \
+	    || { tail -n 30 $$dir/gls.log; echo "error: the engine's gate-level test failed with seed $$seed" >&2; exit 1; }; \
+	  for pattern in $(GLS_QRD_SUMMARY); do \
+	    grep -qE "$$pattern" $$dir/gls.log \
+	      || { tail -n 30 $$dir/gls.log; echo "error: seed $$seed gave no line matching $$pattern" >&2; exit 1; }; \
+	  done; \
+	  grep -E '^(seed|control|phase|first reset|second reset|payload|prdata|gate-level test)' $$dir/gls.log; \
 	  echo "seed $$seed took $$(( $$(date +%s) - start )) s"; \
 	done
