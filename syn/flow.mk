@@ -18,8 +18,8 @@ qrd_flow_list = rtl/nks_qrd_$(1:qrd-%=%).f
 .PHONY: $(addprefix eqcheck-,$(FLOW_BUILDS) $(QRD_FLOW_BUILDS))
 
 synth: $(addprefix synth-,$(FLOW_BUILDS) $(QRD_FLOW_BUILDS))
-pnr: pnr-small
-eqcheck: $(addprefix eqcheck-,$(FLOW_BUILDS))
+pnr: pnr-small pnr-qrd-small
+eqcheck: $(addprefix eqcheck-,$(FLOW_BUILDS) $(QRD_FLOW_BUILDS))
 
 # synthesis at the slow corner, then hold at the fast corner, both with ideal clocks
 # arguments: build name, file list, top module
