@@ -597,7 +597,7 @@ changes nothing. Writes honour ``pstrb`` per byte. Reserved bits read as zero.
    * - 0x000
      - ID
      - RO
-     - 0x4E510001
+     - 0x4E510101
      - 31:16 block identifier (0x4E51), 15:8 major version, 7:0 minor version
    * - 0x004
      - BUILD
@@ -659,8 +659,9 @@ busy.
 With ``enable`` clear, ``chan_tready`` and ``rx_tready`` are low from the next
 cycle. Contexts and vectors already accepted finish and leave. Once
 ``enable`` is set again, both follow their other rules no later than the third
-cycle after the write. This is
-version 0.1 of the engine.
+cycle after the write. The engine's first release is version 1.1, the
+release of the detector that it feeds, and its version fields follow the
+detector's rules from then on.
 
 Reset
 -----
