@@ -46,9 +46,9 @@ module nks_qrd_form
   localparam int ELEN_BASE = 34;
 
   // entry path: R times C, rounded at 16 + e
-  localparam int COEF_LO = CMOD_W / 2;
-  localparam int COEF_HI = CMOD_W - COEF_LO;
-  localparam int EPART_W = RW + COEF_HI + 1;
+  localparam int COEF_PARTS = 3;
+  localparam int COEF_STEP = (CMOD_W + COEF_PARTS - 1) / COEF_PARTS;
+  localparam int EPART_W = RW + COEF_STEP + 1;
   localparam int PROD_W = RW + CMOD_W + 1;
   localparam int ROUND_SHIFT = 16;
 
@@ -438,18 +438,29 @@ module nks_qrd_form
     e0_negate_q <= e0_negate_d;
   end
 
-  // entry products from two partial products each
-  part_t e1_lo_q[LANES];
-  part_t e1_hi_q[LANES];
+  // entry products from three partial products each
+  part_t e1_part_q[LANES][COEF_PARTS];
   logic [LANES-1:0] e1_negate_q;
   prod_t e2_prod_q[LANES];
   logic [LANES-1:0] e2_negate_q;
+  prod_t e2_sum[LANES];
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      e2_sum[lane] = '0;
+      for (int part = 0; part < COEF_PARTS; part++) begin
+        e2_sum[lane] += prod_t'(e1_part_q[lane][part]) <<< (part * COEF_STEP);
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      e1_lo_q[lane]   <= e0_value_q[lane] * signed'({1'b0, e0_coef_q[lane][COEF_LO-1:0]});
-      e1_hi_q[lane]   <= e0_value_q[lane] * signed'({1'b0, e0_coef_q[lane][CMOD_W-1:COEF_LO]});
-      e2_prod_q[lane] <= prod_t'(e1_lo_q[lane]) + (prod_t'(e1_hi_q[lane]) <<< COEF_LO);
+      for (int part = 0; part < COEF_PARTS; part++) begin
+        e1_part_q[lane][part] <=
+            e0_value_q[lane] * signed'({1'b0, COEF_STEP'(e0_coef_q[lane] >> (part * COEF_STEP))});
+      end
+      e2_prod_q[lane] <= e2_sum[lane];
     end
     e1_negate_q <= e0_negate_q;
     e2_negate_q <= e1_negate_q;
