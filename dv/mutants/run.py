@@ -21,6 +21,7 @@ COPIED = ['Makefile', 'rtl', 'dv', 'formal', 'tools', 'include', 'syn']
 FILE_LISTS = ['rtl/nks_large.f', 'rtl/nks_small.f', 'rtl/nks_qrd_large.f', 'rtl/nks_qrd_small.f']
 CLOSING = re.compile(r'(\d+) passed, (\d+) failed\b')
 RUNNER_FAILED = re.compile(r'^\S+ \S+ FAILED (.*)$', re.MULTILINE)
+ASSERTION = re.compile(r'^.*Assertion failed in (\S+)', re.MULTILINE)
 MAKE_VARIABLES = ('MAKEFLAGS', 'MFLAGS', 'MAKELEVEL', 'MAKEOVERRIDES')
 
 
@@ -105,6 +106,59 @@ def make_copy(folder, cases=None):
         shutil.copytree(cases, os.path.join(folder, 'build', 'dv', 'cases'))
 
 
+def sby_tasks(path):
+    """Tasks of an sby file, or [None] when it has none."""
+    tasks = []
+    section = None
+    for text in open(path).read().splitlines():
+        text = text.strip()
+        if text.startswith('['):
+            section = text.strip('[]').strip()
+        elif section == 'tasks' and text and not text.startswith('#'):
+            tasks.append(text.split()[0])
+    return tasks or [None]
+
+
+def run_proof(folder, row, proof, args):
+    """Equivalence proof of a surviving row, run in its copy: (passed, note)."""
+    path = os.path.join(folder, proof)
+    if not os.path.exists(path):
+        return False, 'proof %s is missing' % proof
+    log = os.path.join(folder, 'proof.log')
+    tool = 'sby' if proof.endswith('.sby') else 'eqy'
+    if not shutil.which(tool):
+        return False, '%s is not on PATH, so proof %s cannot run' % (tool, proof)
+    if proof.endswith('.sby'):
+        here = os.path.dirname(path)
+        base = os.path.splitext(os.path.basename(path))[0]
+        for task in sby_tasks(path):
+            command = ['sby', '-f', os.path.basename(path)] + ([task] if task else [])
+            status, timed_out = run(command, log, here, limit=args.timeout)
+            work = os.path.join(here, base + ('_' + task if task else ''))
+            state = open(os.path.join(work, 'status')).read().split() if os.path.exists(
+                os.path.join(work, 'status')) else ['ERROR']
+            if timed_out or status != 0 or state[0] != 'PASS':
+                return False, 'proof %s%s: %s' % (proof, ' ' + task if task else '',
+                                                  'time-out' if timed_out else state[0])
+        return True, 'proved by %s' % proof
+    if proof.endswith('.eqy'):
+        work = os.path.join(folder, 'build', 'proof')
+        os.makedirs(work, exist_ok=True)
+        config = os.path.join(work, row['id'] + '.eqy')
+        with open(path) as text, open(config, 'w') as filled:
+            filled.write(text.read().replace('@GOLD@', os.path.join(work, 'gold'))
+                         .replace('@GATE@', os.path.join(folder, 'rtl'))
+                         .replace('@PROOFS@', os.path.dirname(path)))
+        status, timed_out = run(['eqy', '-f', '-d', os.path.join(work, row['id']), config], log, work,
+                                limit=args.timeout)
+        with open(log, errors='replace') as text:
+            passed = 'DONE (PASS' in text.read()
+        if timed_out or status != 0 or not passed:
+            return False, 'proof %s: %s' % (proof, 'time-out' if timed_out else last_line(log))
+        return True, 'proved by %s' % proof
+    return False, 'proof %s is neither an sby nor an eqy file' % proof
+
+
 def find_line(lines, row):
     """Line number of the old text: its own line, else the nearest line that holds it."""
     number = int(row['line'])
@@ -142,6 +196,11 @@ def run_test(folder, row, args):
         return 'build error', 'no failed test reported a failed check: ' + failures[0][:80]
     if closing:
         return 'killed', closing[-1].group(0).strip()
+
+    # a unit testbench that stops at a failed design assertion prints no closing line
+    assertion = ASSERTION.search(output)
+    if assertion:
+        return 'killed', 'assertion failed in ' + assertion.group(1)[:80]
     return 'build error', 'test ended without a failed check: ' + last_line(log)
 
 
@@ -170,6 +229,8 @@ def mutant(row, args):
         return result
     if number != int(row['line']):
         result['note'] = 'line moved to %d; ' % number
+    if row['id'] in args.proofs:
+        shutil.copytree(os.path.join(folder, 'rtl'), os.path.join(folder, 'build', 'proof', 'gold'))
     indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row['new']
     with open(path, 'w') as changed:
@@ -182,8 +243,14 @@ def mutant(row, args):
         return result
 
     outcome, note = run_test(folder, row, args)
+
+    # a survivor listed with a proof passes only when the proof passes in the same copy
+    if outcome == 'survived' and row['id'] in args.proofs:
+        proved, proof_note = run_proof(folder, row, args.proofs[row['id']], args)
+        outcome = 'proved' if proved else outcome
+        note = proof_note if proved else note + '; ' + proof_note
     result.update(result=outcome, seconds=time.time() - started, note=result['note'] + note)
-    if outcome == 'killed' and not args.keep:
+    if outcome in ('killed', 'proved') and not args.keep:
         shutil.rmtree(os.path.join(folder, 'build'), ignore_errors=True)
     return result
 
@@ -207,10 +274,21 @@ def read_waivers(path):
     return waivers
 
 
+def read_proofs(path):
+    proofs = {}
+    for row in read_table(path):
+        if not row.get('proof', '').strip() or not row.get('reason', '').strip():
+            sys.exit('error: row %s of %s needs a proof and a reason' % (row.get('id'), path))
+        proofs[row['id']] = row['proof'].strip()
+    return proofs
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument('--table', default=os.path.join(HERE, 'mutants.tsv'))
     parser.add_argument('--waivers', default=os.path.join(HERE, 'waivers.tsv'))
+    parser.add_argument('--proofs', default=os.path.join(HERE, 'equivalent.tsv'),
+                        help='rows proved equivalent, with the proof that runs when the test passes')
     parser.add_argument('--unit', action='append', default=[], help='run the rows of this unit')
     parser.add_argument('--units-file', help='run the rows of the units listed in this file')
     parser.add_argument('--id', action='append', default=[], help='run this row')
@@ -234,6 +312,7 @@ def main():
         sys.exit('error: %s is missing, so no mutant can run' % args.table)
     rows = read_table(args.table)
     waivers = read_waivers(args.waivers) if os.path.exists(args.waivers) else {}
+    args.proofs = read_proofs(args.proofs) if os.path.exists(args.proofs) else {}
     units = list(args.unit)
     if args.units_file:
         units += read_list(args.units_file)
@@ -276,8 +355,10 @@ def main():
         os.environ['CCACHE_DIR'] = os.path.abspath(args.cache)
     broken = {}
     if not args.no_baseline:
-        for index, test in enumerate(sorted({row['test'] for row in selected})):
-            passes, note = baseline(test, index, args)
+        tests = sorted({row['test'] for row in selected})
+        with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            outcomes = list(pool.map(lambda pair: baseline(pair[1], pair[0], args), enumerate(tests)))
+        for test, (passes, note) in zip(tests, outcomes):
             print('baseline %s: %s' % (test, 'passed' if passes else 'FAILED, ' + note), flush=True)
             if not passes:
                 broken[test] = note
@@ -294,7 +375,7 @@ def main():
     for result in results:
         row = result['row']
         outcome = result['result']
-        if outcome == 'killed':
+        if outcome in ('killed', 'proved'):
             passed += 1
         elif row['id'] in waivers:
             outcome += ' (waived)'
