@@ -608,6 +608,19 @@ module nks_qrd_form
     $error("entry schedule or bound width out of range");
   end
 
+  // the steps already leave unused Q entries at zero
+  for (genvar p = 0; p < LAYERS; p++) begin : g_qrow_zero_check
+    q_row_zero_off_context :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      running_q && (!active[p] || rec_i.deficient[p]) |-> rec_i.qrows[p] == '0);
+
+    for (genvar a = 0; a < ANTENNAS; a++) begin : g_antenna
+      q_entry_zero_off_antenna :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        running_q && !antenna_used[a] |-> rec_i.qrows[p][a] == '0);
+    end
+  end
+
 `endif
 
 endmodule

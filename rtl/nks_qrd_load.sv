@@ -808,6 +808,12 @@ module nks_qrd_load
 
     column_within_scale :
     assert property (@(posedge clk) disable iff (!rst_n) admit && live_cols[l] |-> scaled);
+
+    for (genvar a = 0; a < ANTENNAS; a++) begin : g_antenna
+      h_zero_off_antenna :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        admit && {1'b0, rec_o.desc.antennas} <= (ANT_W + 1)'(a) |-> rec_o.cols[l].comp[a] == '0);
+    end
   end
 
   // a packet is complete a fixed number of cycles after its last beat

@@ -320,6 +320,10 @@ module nks_qrd_top
   assert property (@(posedge clk) disable iff (!rst_n)
     q_wr_en && q_rd_en |-> q_wr_addr != q_rd_addr);
 
+  // a context in the loader or a step always holds its ring slot
+  context_held_with_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) load_busy || |step_busy |-> ring_busy);
+
 `endif
 
 endmodule
