@@ -52,19 +52,30 @@ Checks run in part
    * - Item
      - State
    * - Mutants
-     - CI runs the 13 rows of ``dv/mutants/ci_rows.txt``, a control and a
-       data row of each unit where the unit has both, and ``make full`` runs
-       all 30. Top-level rows run against a reduced small-build test list
-       (``dv/mutants/top_tests.list``), so a fault that only the large build
-       or another test shows is not caught there. Two rows are waived
-       (``dv/mutants/waivers.tsv``) because their lines cannot reach a port,
-       and no equivalence proof has been run for them.
-   * - No mutant in expand
-     - The expand unit's only row lost its line when the table slices moved
-       to the announced latch, and the two rows drawn in its place fell on
-       the context loader and the LLR unit. Expand faults are caught by the
-       bit-exact top-level tests and its own assertions, but no drawn fault
-       measures that.
+     - CI runs the 23 rows of ``dv/mutants/ci_rows.txt``: a control and a
+       data row of each detector unit where the unit has both, and one row of
+       each engine unit and of expand, to keep CI within its time on two
+       cores. ``make mutants-full`` runs all 47. Top-level rows run against
+       reduced small-build test lists (``dv/mutants/top_tests.list`` and
+       ``dv/mutants/qrd_top_tests.list``), so a fault that only the large
+       build or another test shows is not caught there. Two detector rows are
+       waived (``dv/mutants/waivers.tsv``) because their lines cannot reach a
+       port, and no equivalence proof has been run for them. Two engine rows
+       (M51, M61) are proved equivalent (``dv/mutants/equivalent.tsv``).
+   * - Engine mutants M58 and M65 survive
+     - M58 drops the former's own zeroing of unused Q entries, which the
+       steps already leave at zero, and M65 drops the loader's term of STATUS
+       ``busy``, which the ring's term already covers while the loader holds
+       a context. Both pass every engine test on both builds and are believed
+       equivalent. Two attempts at a proof gave no full answer: a
+       property-directed proof on the whole small engine ran out of 15 and 30
+       minutes, and a proof unit by unit proved the former's part and step 1
+       of the small build, while the loader's part ran out of 600 s and step
+       0 did not close by induction. The invariants that make both rows
+       equivalent are now concurrent assertions in the loader, the former and
+       the top, checked in every engine and chain test. No waiver is left in
+       the table, so ``make mutants-full`` fails on these two rows. They are
+       not in the CI subset.
    * - Merge order proof depth
      - CI proves the merge order to depth 16 and ``make full`` to depth 20.
        The depth-20 run took about 300 s of its 600 s limit on a loaded
@@ -145,3 +156,90 @@ Weaknesses
      - The module checks treat unknown values of the RTL as free, so the
        netlist must agree whatever they hold. The form of the clock and
        reset logic is not checked, and with one clock nothing crosses.
+
+Preprocessing engine
+--------------------
+
+No test of the engine's (nks_qrd) suite is known to fail. These entries are checks not yet run, limits of the
+tests, and weaknesses found by the model, the reviews or reasoning.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - State
+   * - Setup margin before layout
+     - The engine meets 480 MHz before layout by 24.4 ps in the large build
+       and 81.5 ps in the small one. Synthesis results move between
+       revisions: the former's entry products went from +71 ps to -53.7 ps
+       in the small build after an unrelated change, and were split into
+       three partial products to meet the clock again.
+   * - z saturation at low SNR
+     - The output exponent leaves one eighth of the range for noise in z. At
+       0 dB that is not always enough: the model saturated 55 of 240,000
+       vectors of 4x4 MMSE, 11 of 8x4 MMSE and 380 of 8x4 zero forcing
+       (``make perf-qrd``), and 128 of 2,400 vectors of 2x2 zero forcing in
+       the model's own check. Saturated vectors are counted in ZSAT_COUNT.
+       Without them the z error is below -75 dB at every point.
+   * - LLRs in MMSE mode
+     - With MMSE the detector's LLRs are max-log LLRs of the regularized
+       metric, as the specification states. Against exact max-log LLRs of
+       the channel their error is -4.2 dB at 10 dB and -25.6 dB at 25 dB on
+       4x4 16-QAM (``make perf-qrd-llr``).
+   * - Sorting gain at K = 16
+     - With K = 16 and pruning off the detector's search is close to
+       exhaustive in any layer order, so sorting gains only 0.020 dB (4x4)
+       and 0.001 dB (8x4) at 1e-3. The order agreement with double
+       precision (at most 3 in 20,000 contexts) is what shows the sort works.
+   * - Detection figures from the models
+     - The NMSE, BER and LLR figures of ``make perf-qrd``,
+       ``make perf-qrd-ber`` and ``make perf-qrd-llr`` come from the engine's
+       and the detector's bit-exact models. The RTL matches both models beat
+       for beat in every top-level and chain test, but no volume run of these
+       figures has been made on the RTL.
+   * - Order consumer
+     - An LLR consumer that holds each order beat until its context's first
+       LLR must also release it on an LLR of a later context, because a
+       context closed as stale, or one without vectors, has no LLR of its
+       own. The specification states this.
+   * - ALPHA writes in the chain
+     - A context with ``prune`` 1 takes the detector's ALPHA registers when
+       its second header beat crosses to the detector, which software cannot
+       see. The chain tests write ALPHA only before traffic.
+   * - Eight open contexts
+     - The engine accepts a new context only while fewer than eight of its
+       slots are open, to match the detector's ring (finding P6 of the design
+       review). A host that keeps more than eight contexts open ahead of
+       their vectors is held at the channel port.
+   * - Elaboration warnings
+     - The elaboration check warns that four reads can pass the end of their
+       arrays: the seed table in the inverse square root, a table in the
+       former, one in the step, and the 24-entry Q store of the small build.
+       No index can reach past the end (the seed index is always 0 to 47),
+       and the RAM wrapper asserts its read addresses in simulation, but the
+       other three have no such assertion.
+   * - Register corner cases
+     - A fault meeting a write-one-to-clear of the same ERR bit in one cycle,
+       and a counter clear meeting an event, cannot be placed from the ports
+       and are not tested. RANK_COUNT and CLAMP_COUNT are not run to their
+       limit (ZSAT_COUNT is).
+   * - Cover points in one build
+     - ``admit_held_by_context_credits`` and ``context_stalled_full`` exist
+       in the large build only, because twelve small packets fit the context
+       buffer. ``next_slot_busy`` is reached in the small build only: in the
+       large build the credits and the eight-open limit keep allocation from
+       reaching a busy slot in the tests, which was reasoned, not proved.
+   * - Contexts without vectors at the end of a test
+     - The engine's harness expects the block to be idle at the end of a
+       test, so a test whose last context draws no vector fails that check.
+       The list uses seeds where this does not happen.
+   * - Formal sizes
+     - The ring is proved at six slots with an open limit of four, and the
+       outputs at three slots with three-beat packets. At the package sizes
+       the ring properties passed only at k = 4, which is too shallow to
+       catch the planted faults, so that run is not part of the proofs.
+   * - Unit testbenches
+     - Only the step and the inverse square root have testbenches of their
+       own. The loader, former and vector path are checked at the top level
+       and in the chain.

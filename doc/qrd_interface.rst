@@ -541,12 +541,13 @@ The README gives the measured values.
 Errors
 ------
 
-Each fault sets one sticky bit of the ERR register, which reads as set no later than
-the second cycle after the handshake that shows the fault. A header fault
-shows at header beat 0, which holds every checked field, a framing fault at
-the beat that ends the packet, and a stale or unmatched bind at the vector's
-handshake. A packet can have both a header and a framing fault. When a fault and a write-one-to-clear of the same bit meet in one
-cycle, the bit stays set.
+Each fault sets one sticky bit of the ERR register, which reads as set no
+later than the second cycle after the handshake that shows the fault. A header
+fault shows at header beat 0, which holds every checked field, a framing fault
+at the beat that ends the packet, and a stale or unmatched bind at the
+vector's handshake. A packet can have both a header and a framing fault. When
+a fault and a write-one-to-clear of the same bit meet in one cycle, the bit
+stays set.
 
 .. list-table::
    :header-rows: 1

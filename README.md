@@ -5,7 +5,26 @@ multi-user MIMO, written in SystemVerilog. It detects up to four spatial
 layers per resource element with QPSK to 256-QAM chosen per layer, keeps up
 to 16 survivors per tree level, and emits max-log LLRs. It accepts one
 received vector every four cycles on one clock, with 480 MHz on ASAP7 as the
-target. This is release 1.0, which the ID register reports as version 1.0.
+target. This is release 1.1, in which the detector's ID register reports
+version 1.1.
+
+The repository also holds the detector's first companion block, nks_qrd, a
+fixed-point sorted-QR and MMSE preprocessing engine. It takes the channel
+matrix and noise variance of each resource block and the received vectors,
+and feeds the detector's context and vector ports directly. Its own ID
+register also reports version 1.1.
+
+```
+                 ┌────────────────────── nks_qrd ──────────────────────┐   ┌──────── nks_top ────────┐
+ channel AXIS ──►│ load ─► step 0 ─► ... ─► step n-1 ─► form ─┬─ context ├──►│ context port             │
+                 │ (checks, block shift)  (sorted MMSE-QR)    ├─ Q store │   │                          │
+ receive AXIS ──►│ ring (binding) ─► apply (z = Q1^H y) ──────┴─ vector  ├──►│ vector port   ─► LLR AXIS│
+                 │                                             order ────┼─► │ layer order to the LLR   │
+ APB4 ─────────► │ registers                                            │   │ consumer        APB4 ◄── │
+                 └──────────────────────────────────────────────────────┘   └──────────────────────────┘
+```
+
+Inside the detector:
 
 ```
  APB4 ──────► nks_ctx: registers, context loader, 8-slot ring, per-row tables
@@ -49,6 +68,46 @@ The ports, registers, formats, timing, errors and reset are specified in
 review in [doc/design_review.rst](doc/design_review.rst). A C register header
 is in [include/nks_regs.h](include/nks_regs.h).
 
+## Preprocessing engine features
+
+- Two builds from one configuration struct, selected with the detector's
+  build macro: large (4 layers, 8 receive antennas, 4 steps) and small
+  (2 layers, 4 antennas, 2 steps), with the same ports.
+- Per context: MMSE or zero forcing, sorting on or off, 1 to the build's
+  layers and antennas, any mix of QPSK to 256-QAM, and any N0, zero
+  included.
+- Sorted modified Gram-Schmidt with the weakest layer first, one step unit per
+  layer position, the MMSE lower block carried as extra rows of each column,
+  and one block shift per context that brings the largest input component
+  near full scale.
+- An inverse square root from a seed table and two Newton steps, with no
+  divider, which also gives the noise terms and the LLR scale.
+- Every rounding is stated, so the RTL matches the C++ reference model beat
+  for beat on all three outputs.
+- Output in the detector's own formats: the real-valued R in symbol units at
+  one exponent per context, the detector header with the modulations
+  permuted and the noise-variance reciprocal and shift set from N0, and
+  z = Q1^H y one complex row a cycle. An order beat per context tells the LLR
+  consumer which channel layer sits at each detector position.
+- A twelve-slot ring that binds vectors with the detector's rules, and three
+  output order rules under which the detector binds every vector the same
+  way. The protocol between the two rings is model-checked.
+- Header and framing faults are forwarded as a detector packet that the
+  detector poisons, and unmatched vectors and vectors of faulty contexts leave
+  with zero z and their own tag.
+- One context every 48 cycles and one vector every four cycles sustained,
+  with fixed latencies, steps that never stall and credit-based admission.
+- APB registers with enable, LLR fraction bits, sticky errors with an
+  interrupt, status counters, identifier and build fields, described in
+  [include/nks_qrd_regs.h](include/nks_qrd_regs.h).
+
+The engine is specified in [doc/qrd_interface.rst](doc/qrd_interface.rst),
+its units in [doc/qrd_architecture.rst](doc/qrd_architecture.rst), the check
+of the protocol between the rings in
+[doc/qrd_protocol.rst](doc/qrd_protocol.rst), and its tests in
+[doc/qrd_test_plan.rst](doc/qrd_test_plan.rst). The engine and the detector
+must share one reset.
+
 ## Running
 
 `.ci/run` installs the packages that the checks use and then runs `make ci`.
@@ -60,12 +119,12 @@ behind each step, and their versions, are listed in
 
 | Target | What it does | `make ci` | `make full` |
 |---|---|---|---|
-| `lint` | Verilator `-Wall` and slang on both builds | all | all |
-| `elab` | the synthesis tool's lint with latch, loop and driver checks, both builds | all | all |
-| `test` | model self-test, merge unit testbench, top-level tests of both builds under Verilator and the simulator of record, short performance runs | all | all |
-| `coverage` | line and branch coverage of the RTL (at least 90 %) and every cover point of the test plan | all | all |
-| `formal` | SymbiYosys proofs of ordering, ownership, credits and progress | all, the merge order to depth 16 | all, the merge order to depth 20 (`formal-full`) |
-| `formal-sim` | the same properties as concurrent assertions, in the tests of `formal/sim_tests.list` under both simulators | all | all |
+| `lint` | Verilator `-Wall` and slang on both builds of each block | all | all |
+| `elab` | the synthesis tool's lint with latch, loop and driver checks, both builds of each block | all | all |
+| `test` | the detector's model self-test, merge unit testbench, top-level tests of both builds under Verilator and the simulator of record and short performance runs; the engine's model self-test, inverse square root and step testbenches and top-level tests of both builds under both simulators; the chain of the engine feeding the detector, both builds | all | all |
+| `coverage` | line and branch coverage of each block's RTL (at least 90 %) and every cover point of each test plan | all | all |
+| `formal` | SymbiYosys proofs of ordering, ownership, credits and progress in both blocks | all, the merge order to depth 16 | all, the merge order to depth 20 (`formal-full`) |
+| `formal-sim` | the same properties as concurrent assertions, in chosen tests of each block under both simulators | all | all |
 | `mutants` | drawn one-line RTL faults of `dv/mutants/mutants.tsv`, each applied to a copy | the rows of `dv/mutants/ci_rows.txt`, a control and a data row of each unit | every row (`mutants-full`) |
 
 The Verilator model of each build carries the coverage counters, the cover
@@ -80,16 +139,28 @@ recompiles only the files that its change touches.
 | `.ci/run` on 2 cores (`taskset -c 0,1`, empty HOME, a clean clone) | passed in 39.3 minutes (2,357 s), with other runs busy on the remaining six cores | 2026-12-20 |
 | `.ci/run` on 8 cores, empty HOME, a clean clone | passed in 21.7 minutes (1,304 s) | 2026-12-20 |
 
-`make synth` synthesizes both builds and times setup at the slow corner and
-hold at the fast corner. `make pnr` lays out the small build, `make eqcheck`
-proves each module's netlist equal to its RTL, and `make gls` runs the
-small-build netlist from an unknown state through two resets, register
+`make synth` synthesizes both builds of each block and times setup at the
+slow corner and hold at the fast corner. `make pnr` lays out the small build of
+each block (`make pnr-qrd-large` the engine's large build), `make eqcheck`
+proves the netlists equal to their RTL, and `make gls` and `make gls-qrd` run
+the small-build netlists from an unknown state through resets, register
 accesses and traffic. `make perf-ber`, `make perf-nmse` and `make perf-prune`
-measure detection quality. All of these run outside CI. The tests are
-described in [dv/tests/README.rst](dv/tests/README.rst) and the test plan in
-[doc/test_plan.rst](doc/test_plan.rst).
+measure the detector's detection quality, and `make perf-qrd`,
+`make perf-qrd-ber` and `make perf-qrd-llr` the engine's. `make model` checks
+the protocol between the engine's ring and the detector's ring with Rumur
+(Debian package `rumur`). All of these run outside CI. The tests are described
+in [dv/tests/README.rst](dv/tests/README.rst), [dv/chain/README.rst](dv/chain/README.rst)
+and the test plans [doc/test_plan.rst](doc/test_plan.rst) and
+[doc/qrd_test_plan.rst](doc/qrd_test_plan.rst).
 
 ## Measured results
+
+### Detector
+
+The detector's synthesis, layout and equivalence figures were measured on the
+RTL of release 1.0. Release 1.1 changes only the version constant of its ID
+register and a read guard in the RAM wrapper that folds away at the
+detector's power-of-two depths.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -103,7 +174,7 @@ described in [dv/tests/README.rst](dv/tests/README.rst) and the test plan in
 | BER loss of the first alpha set at 1e-3 | at most 0.1 dB | 0.07 dB, no fallback | `make perf-prune` |
 | Reduction in expansions, first alpha set | reported | 82.7 % | `make perf-prune` |
 | Line and branch coverage | at least 90 % | 98.7 % of lines, 97.7 % of branches, every cover point hit | `make coverage` |
-| Drawn one-line RTL faults caught | every one, at most two waived | 28 of 30 killed, 2 waived (one row killed only after the reduced test list gained 40 short resets in traffic) | `make mutants-full` |
+| Drawn one-line RTL faults caught | every one, at most two waived | 30 of 32 detector rows killed (the two expand rows included), 2 waived | `make mutants-full` |
 | Worst setup slack at 480 MHz, slow corner, ideal clocks, large build | no negative slack | +4.8 ps (met, no failing endpoint) | `make synth-large` |
 | Worst setup slack at 480 MHz, slow corner, ideal clocks, small build | no negative slack | +89.2 ps (met, no failing endpoint) | `make synth-small` |
 | Worst hold slack, fast corner, ideal clocks, before layout | reported | -1.5 ps on the output buffer macro's write pins (300 endpoints large, 283 small) | `make synth` |
@@ -146,6 +217,58 @@ gate-level test starts the small-build netlist from an unknown state, checks
 every port through two resets, the second in mid-traffic, and matches the
 reference model beat for beat with random valid and ready, header faults,
 unmatched vectors and register accesses (`make gls`).
+
+### Preprocessing engine
+
+| Figure | Requirement | Measured | Make target |
+|---|---|---|---|
+| Rate, contexts sent ahead, 12 vectors a context | one context every 48 cycles, one vector every 4 | 48.000 and 4.000 cycles, both builds | `make test` (engine `rate` test) |
+| Context latency, last channel beat to first context beat | at most 250 cycles, fixed | 178 cycles (large), 93 (small), fixed | `make test` (engine `latency` test) |
+| Vector latency, handshake to z TVALID | at most 16 cycles, fixed | 12 cycles (large), 10 (small), fixed | `make test` (engine `latency` test) |
+| Chain rate, engine feeding the detector, 12 vectors a context | 4.000 cycles a vector | 4.000 over 2,015 vectors, both builds, also with an order consumer that takes each order beat at its context's first LLR | `make test` (chain `rate` and `order_hold` tests) |
+| R' NMSE against double-precision MMSE-SQRD with the same order, 0 to 30 dB | at most -40 dB | worst -72.5 dB (4x4 16-QAM), -66.9 dB (8x4 64-QAM) | `make perf-qrd` |
+| z NMSE, same conditions | at most -40 dB | worst -54.7 dB (4x4, 0 dB), -63.2 dB (8x4, 0 dB) | `make perf-qrd` |
+| Chain BER loss at 1e-3 against double-precision preprocessing, K = 16 | at most 0.1 dB | 0.001 dB (4x4 16-QAM), 0.000 dB (8x4 64-QAM) | `make perf-qrd-ber` |
+| Gain of sorting over unsorted QR at 1e-3, K = 16 | reported | 0.020 dB (4x4), 0.001 dB (8x4) | `make perf-qrd-ber` |
+| Layer order differing from double precision | reported | at most 3 of 20,000 contexts a point | `make perf-qrd` |
+| LLR NMSE against exact max-log, 4x4 16-QAM, 10, 15, 20, 25 dB | reported | MMSE -4.2, -13.8, -23.3, -25.6 dB; zero forcing -2.5, -15.7, -28.6, -35.4 dB | `make perf-qrd-llr` |
+| Inverse square root against the model over its input range | bit-exact | 704,260 inputs, every mantissa at both exponent parities, both simulators | `make test` (`qrd-rsqrt-test`) |
+| Protocol between the two rings | no lost, duplicated or differently bound vector, no deadlock | no error in 3,150,527 states (two slots each) and 3,999,279 (three engine slots, two detector slots); each order rule and the eight-open limit removed gives its counterexample | `make model`, `make model-counterexamples` |
+| Line and branch coverage | at least 90 % | 100.0 % of lines and 100.0 % of branches over both builds, every cover point of the test plan hit | `make coverage` |
+| Drawn one-line RTL faults caught | every one caught or proved equivalent | 11 of 15 engine rows killed, 2 proved equivalent, 2 surviving (M58 and M65, believed equivalent, see the known issues) | `make mutants-full` |
+| Worst setup slack at 480 MHz, slow corner, ideal clocks | no negative slack | +24.4 ps (large), +81.5 ps (small), no failing endpoint | `make synth-qrd-large`, `make synth-qrd-small` |
+| Worst hold slack, fast corner, ideal clocks, before layout | reported | +11.3 ps (large), +23.8 ps (small) | `make synth` |
+| Layout at 480 MHz | no negative setup or hold slack, no DRC violation | met in both builds (table below) | `make pnr-qrd-small`, `make pnr-qrd-large` |
+| Equivalence of the routed netlist and the RTL | each routed netlist proven | large: proven in one job in 123 s; small: proven in one job in 55 s | `make eqcheck-qrd-large`, `make eqcheck-qrd-small` |
+| Gate-level test of the small-build netlist | passes from an unknown state | passed, 1,765 beats over three seeds, every control output known after reset | `make gls-qrd` |
+
+Flip-flops and multipliers by unit, from `make synth` (multipliers are
+products of two variable operands, one for each part of a product that the
+RTL splits):
+
+| Unit | Large build | Small build |
+|---|---|---|
+| nks_qrd_regs | 62, 0 | 62, 0 |
+| nks_qrd_load | 4,834, 19 | 2,905, 19 |
+| nks_qrd_step (position 0, 1, 2, 3) | 8,653, 8,815, 8,974, 6,955; 52, 40, 28, 16 | 3,767, 2,828; 28, 16 |
+| nks_qrd_form | 1,232, 26 | 997, 20 |
+| Q store | macros | 3,600 flip-flops |
+| nks_qrd_ring | 747, 0 | 490, 0 |
+| nks_qrd_apply | 3,047, 64 | 1,740, 32 |
+| nks_qrd_out | 7,466, 0 | 6,194, 0 |
+| total | 50,786, 245 | 22,583, 115 |
+
+Layout of the engine at 480 MHz, whole, power vectorless at the flow's default
+switching activity:
+
+| Figure | Small build (`make pnr-qrd-small`) | Large build (`make pnr-qrd-large`) |
+|---|---|---|
+| Worst setup slack, slow corner, after the clock tree and after routing | +322.4 ps, +348.8 ps | +221.5 ps, +375.8 ps |
+| Worst hold slack, fast corner, after the clock tree and after routing | +16.9 ps, +17.5 ps | +14.9 ps, +19.1 ps |
+| Router DRC violations, unrouted nets | 0, 0 | 0, 0 |
+| Die area, utilization | 37,084 um², 47.5 % | 88,497 um², 47.9 % |
+| Standard cells, macros | 120,599, 0 | 283,605, 5 (the Q store) |
+| Total power, slow corner | 16.6 mW | 47.0 mW |
 
 ## Known issues
 
