@@ -125,7 +125,7 @@ behind each step, and their versions, are listed in
 | `coverage` | line and branch coverage of each block's RTL (at least 90 %) and every cover point of each test plan | all | all |
 | `formal` | SymbiYosys proofs of ordering, ownership, credits and progress in both blocks | all, the merge order to depth 16 | all, the merge order to depth 20 (`formal-full`) |
 | `formal-sim` | the same properties as concurrent assertions, in chosen tests of each block under both simulators | all | all |
-| `mutants` | drawn one-line RTL faults of `dv/mutants/mutants.tsv`, each applied to a copy | the rows of `dv/mutants/ci_rows.txt`, a control and a data row of each unit | every row (`mutants-full`) |
+| `mutants` | drawn one-line RTL faults of `dv/mutants/mutants.tsv`, each applied to a copy | the rows of `dv/mutants/ci_rows.txt`, a control and a data row of each detector unit and one row of each engine unit and of expand | every row (`mutants-full`) |
 
 The Verilator model of each build carries the coverage counters, the cover
 points and the bound properties, so one model serves `test`, `coverage` and
@@ -135,8 +135,9 @@ recompiles only the files that its change touches.
 
 | Run | Result | Date |
 |---|---|---|
-| `make formal-full` and `make mutants-full`, the parts of `make full` beyond CI | passed: the merge order proved to depth 20 in 158 s, 28 of 30 mutants killed and 2 waived | 2026-12-20 |
-| `.ci/run` on 2 cores (`taskset -c 0,1`, empty HOME, a clean clone) | passed in 39.3 minutes (2,357 s), with other runs busy on the remaining six cores | 2026-12-20 |
+| `make formal-full`, the proofs of `make full` beyond CI | passed: every proof of both blocks, the merge order to depth 20 in 120 s | 2026-12-21 |
+| `make mutants-full`, every row of the table | fails on two engine rows: of the 17 rows drawn for this release, 13 killed, 2 proved equivalent and M58 and M65 surviving (see the known issues); the 30 earlier rows were last run in full for release 1.0 (28 killed, 2 waived) | 2026-12-21 |
+| `.ci/run` on 2 cores (`taskset -c 0,1`, empty HOME, a clean clone) | passed in 45.2 minutes (2,713 s), with layout, equivalence and proof runs busy on the remaining six cores | 2026-12-21 |
 | `.ci/run` on 8 cores, empty HOME, a clean clone | passed in 21.7 minutes (1,304 s) | 2026-12-20 |
 
 `make synth` synthesizes both builds of each block and times setup at the
