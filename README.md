@@ -15,13 +15,13 @@ and feeds the detector's context and vector ports directly. Its own ID
 register also reports version 1.1.
 
 ```
-                 ┌────────────────────── nks_qrd ──────────────────────┐   ┌──────── nks_top ────────┐
- channel AXIS ──►│ load ─► step 0 ─► ... ─► step n-1 ─► form ─┬─ context ├──►│ context port             │
-                 │ (checks, block shift)  (sorted MMSE-QR)    ├─ Q store │   │                          │
- receive AXIS ──►│ ring (binding) ─► apply (z = Q1^H y) ──────┴─ vector  ├──►│ vector port   ─► LLR AXIS│
-                 │                                             order ────┼─► │ layer order to the LLR   │
- APB4 ─────────► │ registers                                            │   │ consumer        APB4 ◄── │
-                 └──────────────────────────────────────────────────────┘   └──────────────────────────┘
+               ┌──────────────────────────── nks_qrd ──────────────────────────┐
+ channel AXIS ►│ load ─► step 0 ─► ... ─► step n-1 ─► form ─┬─► context buffer ├─► context ─► nks_top ─► LLR AXIS
+               │ (checks,        (sorted MMSE-QR)           ├─► Q store        │               ▲
+               │  block shift)                              └─► order buffer   ├─► order       │
+ receive AXIS ►│ ring (binding) ─► apply (z = Q1^H y) ─► vector buffer         ├─► vector ─────┘
+ APB4 ────────►│ registers                                                     │
+               └───────────────────────────────────────────────────────────────┘
 ```
 
 Inside the detector:
