@@ -138,7 +138,7 @@ recompiles only the files that its change touches.
 | `make formal-full`, the proofs of `make full` beyond CI | passed: every proof of both blocks, the merge order to depth 20 in 120 s | 2026-12-21 |
 | `make mutants-full`, every row of the table | fails on two engine rows: of the 17 rows drawn for this release, 13 killed, 2 proved equivalent and M58 and M65 surviving (see the known issues); the 30 earlier rows were last run in full for release 1.0 (28 killed, 2 waived) | 2026-12-21 |
 | `.ci/run` on 2 cores (`taskset -c 0,1`, empty HOME, a clean clone) | passed in 45.2 minutes (2,713 s), with layout, equivalence and proof runs busy on the remaining six cores | 2026-12-21 |
-| `.ci/run` on 8 cores, empty HOME, a clean clone | passed in 21.7 minutes (1,304 s) | 2026-12-20 |
+| `.ci/run` on 8 cores, empty HOME, a clean clone | passed in 16.3 minutes (977 s), with no other run on the machine | 2026-12-21 |
 
 `make synth` synthesizes both builds of each block and times setup at the
 slow corner and hold at the fast corner. `make pnr` lays out the small build of
