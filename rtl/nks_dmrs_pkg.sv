@@ -63,6 +63,7 @@ package nks_dmrs_pkg;
   localparam int CREDIT_W = $clog2(CHAN_CREDITS + 1);
   localparam int REPORT_W = $clog2(REPORT_DEPTH + 1);
   localparam int QUEUE_W = $clog2(JOB_DEPTH + 1);
+  localparam int SAT_ADD_W = $clog2(LAYERS * ANTENNAS + 1);
 
   // N0 modes
   localparam logic [N0_MODE_W-1:0] N0_BLOCK = 2'd0;
@@ -286,7 +287,7 @@ package nks_dmrs_pkg;
     logic [TAG_W-1:0] tag;
     logic [LAYERS_W-1:0] layers;
     logic [N0_W-1:0] n0;
-    logic [$clog2(LAYERS * ANTENNAS + 1)-1:0] saturated;
+    logic [SAT_ADD_W-1:0] saturated;
   } nks_dmrs_done_t;
 
   // rounding shared by every unit: add half an LSB of the result, then shift right
