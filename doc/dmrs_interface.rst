@@ -242,8 +242,9 @@ A job has a header fault when any of these holds:
 When TLAST comes early the packet ends at that beat, and the missing beats
 are taken as zero. When TLAST is missing on beat 4, the packet ends there and
 the following beats, up to and including the next beat with TLAST, are
-discarded. The ports, groups, carried and scrambling fields of layers at or
-above ``n`` are ignored.
+discarded. The port fields of layers at or above ``n``, and the scrambling
+fields of unused CDM groups, are ignored. The carried fields are copied as
+they are, all twelve mod bits included.
 
 The job is queued when its packet ends. The queue holds four jobs, and
 ``job_tready`` is low while it is full. The host must give the queued jobs
@@ -344,6 +345,14 @@ Inside a packet, each later beat is judged in turn:
   are discarded up to and including the next TLAST.
 * An orphan packet, and the packet of a job with a header fault, are
   discarded up to and including their TLAST.
+* A discarded run (an orphan packet, the tail after a missing TLAST) also
+  ends before a beat with another TUSER, which is judged as the first beat
+  of the next packet, with no fault.
+
+A tag fault sets only the tag bit, in ERR and in the job's report. A job with
+a header fault takes a queue entry and is paired like any other job. Its
+report has ``n``, the block count and every sum zero, and carries the header
+fault with any framing or tag fault of its packet.
 
 A block is complete when all its beats were accepted within its job's
 packet. Every block of a job that is not complete, because the packet ended
@@ -426,7 +435,8 @@ window's residuals and ``x = D`` times the number of its blocks,
 ``N0 code = min(2^32 - 1, rnd(X * U(N * m), 20))`` with
 ``U(v) = round(2^23 / v)``.
 
-``x`` runs from 1 to 69 and ``N * m`` from 4 to 96. The N0 code is in the
+``x`` runs from 2 to 66 and ``N * m`` from 4 to 96 (the tables are
+defined from 1 to 69 and from 4 to 96). The N0 code is in the
 engine's format, 16 times N0 in the sample units squared. In mode 2 the N0
 code is the job's own field for every block.
 
