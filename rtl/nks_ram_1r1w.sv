@@ -36,7 +36,7 @@ module nks_ram_1r1w #(
     logic [PADDED_W-1:0] wr_padded;
     logic [PADDED_W-1:0] rd_padded[2**ROW_W];
     logic [PADDED_W-1:0] rd_selected;
-    logic [PADDED_W-WIDTH:0] rd_unused;
+    logic [PADDED_W-1:0] rd_unused;
 
     assign wr_full = FULL_AW'(wr_addr_i);
     assign rd_full = FULL_AW'(rd_addr_i);
@@ -70,7 +70,7 @@ module nks_ram_1r1w #(
 
     assign rd_selected = rd_padded[rd_row_q];
     assign rd_data_o   = rd_selected[WIDTH-1:0];
-    assign rd_unused   = {rd_selected[PADDED_W-1:WIDTH], 1'b0};
+    assign rd_unused   = rd_selected;
 
   end else begin : g_flops
     logic [WIDTH-1:0] memory[DEPTH];
