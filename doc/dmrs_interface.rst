@@ -541,8 +541,10 @@ Each fault sets one sticky bit of the ERR register, which reads as set no
 later than the second cycle after the handshake that shows the fault: the
 beat that ends a job packet for a header fault, the beat that ends or closes
 a packet for a framing fault, the first beat of an orphan packet, and the
-beat with the other tag for a tag fault. When a fault and a write-one-to-clear
-of the same bit meet in one cycle, the bit stays set.
+beat with the other tag for a tag fault. Older jobs are closed while the
+first beat that closes them waits, so their framing fault can read as set
+before that beat's handshake. When a fault and a write-one-to-clear of the
+same bit meet in one cycle, the bit stays set.
 
 .. list-table::
    :header-rows: 1
