@@ -53,13 +53,14 @@ Units
        against channel credits, report entries and the 24-cycle spacing
      - ``admit`` pulse with ``nks_dmrs_admit_t``; error pulses; credit counts
    * - nks_dmrs_noise
-     - ``|S|^2`` and the residuals of the admitted block, with three
-       multipliers over the window
+     - ``|S|^2`` and the residuals of the admitted block, with four squarers
+       over 16 steps of the window in the large build and one in the small
      - ``nks_dmrs_block_t`` exactly 24 cycles after admission
    * - nks_dmrs_smooth
-     - window of three blocks of S and R, filter, N0 (two wide products,
-       done in steps), reciprocal tables, H scaling with four multipliers,
-       rounding and saturation, poisoned packets
+     - window of three blocks of S and R, filter, N0 (both wide products
+       in three steps each on one 16 x 23 multiplier), reciprocal tables, H
+       scaling on four multiplier lanes, rounding and saturation, poisoned
+       packets
      - packet beats (``nks_dmrs_beat_t``, any order, each once) and a
        ``nks_dmrs_done_t`` per token
    * - nks_dmrs_out
@@ -101,24 +102,32 @@ pulse).
    token of the same job with the next index, the waiting block is its job's
    last complete block. Since hand-overs are at least 24 cycles apart, two
    windows never overlap.
-#. In ``F`` to ``F + 25`` smooth writes the packet's beats and ends with its
-   done event. Out makes a packet readable at its done event, raises
-   ``chan_tvalid`` within four cycles, and writes a job's report at its last
-   token's done event. Admission to the first channel beat is then at most
-   ``48 + 26 + 4 = 78`` cycles.
+#. Smooth writes beat 0 at ``F + 2`` and beat 2 at ``F + 3``, the H beats
+   from ``F + 6``, the N0 beat at ``F + 22`` (large) or ``F + 15`` (small),
+   and ends with the done event at ``F + 23`` (large) or ``F + 17``
+   (small), so every window ends before the next one starts. Out makes a
+   packet readable at its done event, raises ``chan_tvalid`` two cycles
+   later when the port is idle, and writes a job's report at its last
+   token's done event. Admission to the first channel beat is then
+   ``48 + 23 + 2 = 73`` cycles in the large build and 67 in the small.
 
 Despread takes one beat a cycle into the accumulator of the block it
-belongs to. A block's sums are complete three cycles after its last beat at
-the most, and the block is admitted in the cycle after, when a credit and
-the spacing allow. Its accumulator is free from the cycle after admission,
+belongs to. A block's sums are complete three cycles after its last beat,
+and the block is admitted in the cycle after, when a credit and the spacing
+allow, so the admission delay is four cycles. Its accumulator is free from the cycle after admission,
 when noise has copied the sums. Despread holds ``smp_tready`` low at a
 block's first beat while both accumulators hold blocks, and at a job's
 first beat while seq has not prepared the job.
 
-Seq prepares the queue head within ten cycles of it becoming the head (its
-c_init ready): one cycle forms the x2 states at bit 1600 from c_init, then
-two bits of the block offset are applied per cycle, each bit by its constant
-matrix, for all seven states at once. The current job's states advance by
+The job unit checks a header in two register stages while its later beats
+arrive, so a job is waiting from the edge after its last beat. Its six
+c_init values take three products of one 14-bit multiplier (the second
+symbol adds ``2 * N_ID + 1`` to the first symbol's product) and are ready
+five cycles later. Seq prepares the queue head in seven cycles once its
+c_init is ready: one cycle forms the x2 states at bit 1600 from c_init,
+then six cycles apply two bits of the block offset each, by a matrix
+formed at elaboration from the two bits' constant matrices, for all seven
+states at once. The current job's states advance by
 one block (12 or 8 bits) at each ``advance``, and ``chunk`` gives the low
 12 bits of ``x1 xor x2`` of each state, which are ``c(12c')`` onward for
 the block ``c'`` in progress.
