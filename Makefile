@@ -26,6 +26,11 @@ QRD_TOP := nks_qrd_top
 QRD_BUILDS := large small
 QRD_MAKEFILES := dv/qrd/qrd.mk dv/qrd/model/model.mk dv/qrd/step/step.mk dv/chain/chain.mk
 
+# the channel and noise estimator
+DMRS_TOP := nks_dmrs_top
+DMRS_BUILDS := large small
+DMRS_MAKEFILES := dv/dmrs/dmrs.mk dv/dmrs/model/model.mk
+
 # the merge testbench adds its own targets
 -include $(MERGE_MAKEFILE)
 -include dv/coverage/coverage.mk
@@ -40,13 +45,15 @@ LINT_TARGETS := $(addprefix lint-,$(BUILDS))
 ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
 QRD_LINT_TARGETS := $(addprefix lint-qrd-,$(QRD_BUILDS))
 QRD_ELAB_TARGETS := $(addprefix elab-qrd-,$(QRD_BUILDS))
+DMRS_LINT_TARGETS := $(addprefix lint-dmrs-,$(DMRS_BUILDS))
+DMRS_ELAB_TARGETS := $(addprefix elab-dmrs-,$(DMRS_BUILDS))
 
 need = for program in $(1); do \
 	  command -v $$program > /dev/null || { echo "error: $$program is not on PATH" >&2; exit 1; }; \
 	done
 
 .PHONY: ci full ci-files lint elab test test-files qrd-test clean $(LINT_TARGETS) $(ELAB_TARGETS)
-.PHONY: $(QRD_LINT_TARGETS) $(QRD_ELAB_TARGETS)
+.PHONY: $(QRD_LINT_TARGETS) $(QRD_ELAB_TARGETS) $(DMRS_LINT_TARGETS) $(DMRS_ELAB_TARGETS) dmrs-test
 
 # CI runs a fixed part of the mutant table and the merge order proof to a
 # shorter depth, and full runs every row and every proof to its own depth
@@ -62,7 +69,7 @@ ci-files:
 	done
 
 # lint
-lint: $(LINT_TARGETS) $(QRD_LINT_TARGETS)
+lint: $(LINT_TARGETS) $(QRD_LINT_TARGETS) $(DMRS_LINT_TARGETS)
 
 $(LINT_TARGETS): lint-%: rtl/nks_%.f rtl/lint.vlt
 	@$(call need,$(VERILATOR) $(SLANG))
@@ -77,8 +84,15 @@ $(QRD_LINT_TARGETS): lint-qrd-%: rtl/nks_qrd_%.f rtl/lint.vlt
 	  | tee $(BUILD)/lint/verilator-qrd-$*.log
 	$(SLANG) --top $(QRD_TOP) -Werror -f $< 2>&1 | tee $(BUILD)/lint/slang-qrd-$*.log
 
+$(DMRS_LINT_TARGETS): lint-dmrs-%: rtl/nks_dmrs_%.f rtl/lint.vlt
+	@$(call need,$(VERILATOR) $(SLANG))
+	@mkdir -p $(BUILD)/lint
+	$(VERILATOR) --lint-only -Wall --top-module $(DMRS_TOP) --Mdir $(BUILD)/lint/obj-dmrs rtl/lint.vlt -f $< 2>&1 \
+	  | tee $(BUILD)/lint/verilator-dmrs-$*.log
+	$(SLANG) --top $(DMRS_TOP) -Werror -f $< 2>&1 | tee $(BUILD)/lint/slang-dmrs-$*.log
+
 # elaboration check
-elab: $(ELAB_TARGETS) $(QRD_ELAB_TARGETS)
+elab: $(ELAB_TARGETS) $(QRD_ELAB_TARGETS) $(DMRS_ELAB_TARGETS)
 
 $(ELAB_TARGETS): elab-%: rtl/nks_%.f
 	@$(call need,$(firstword $(ELAB_LINT)))
@@ -98,11 +112,26 @@ $(QRD_ELAB_TARGETS): elab-qrd-%: rtl/nks_qrd_%.f
 	  exit 1; \
 	fi
 
+$(DMRS_ELAB_TARGETS): elab-dmrs-%: rtl/nks_dmrs_%.f
+	@$(call need,$(firstword $(ELAB_LINT)))
+	@mkdir -p $(BUILD)/elab
+	$(call elab_check,$(DMRS_TOP),$<) 2>&1 | tee $(BUILD)/elab/dmrs-$*.log
+	@if grep -Eq '$(ELAB_FAIL_PATTERN)' $(BUILD)/elab/dmrs-$*.log; then \
+	  echo "error: elaboration of the estimator's $* build reports a latch, loop or driver fault" >&2; \
+	  exit 1; \
+	fi
+
 # tests
 test: test-files
 	$(MAKE) -f $(DV_MAKEFILE) test BUILD=$(BUILD)
 	$(MAKE) -j $(CORES) merge-test BUILD=$(BUILD)
 	$(MAKE) qrd-test BUILD=$(BUILD)
+	$(MAKE) dmrs-test BUILD=$(BUILD)
+
+# the estimator's model selftest and top-level tests
+dmrs-test: test-files
+	$(MAKE) -f dv/dmrs/model/model.mk dmrs-model-test BUILD=$(BUILD)
+	$(MAKE) -f dv/dmrs/dmrs.mk dmrs-test BUILD=$(BUILD)
 
 # the engine's model selftest, unit testbenches and top-level tests
 qrd-test: test-files
@@ -112,7 +141,7 @@ qrd-test: test-files
 	$(MAKE) -f dv/chain/chain.mk chain-test BUILD=$(BUILD)
 
 test-files:
-	@for file in $(DV_MAKEFILE) $(MERGE_MAKEFILE) $(QRD_MAKEFILES); do \
+	@for file in $(DV_MAKEFILE) $(MERGE_MAKEFILE) $(QRD_MAKEFILES) $(DMRS_MAKEFILES); do \
 	  [ -f $$file ] || { echo "error: $$file is missing, so the tests cannot run" >&2; exit 1; }; \
 	done
 
