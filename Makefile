@@ -29,7 +29,7 @@ QRD_MAKEFILES := dv/qrd/qrd.mk dv/qrd/model/model.mk dv/qrd/step/step.mk dv/chai
 # the channel and noise estimator
 DMRS_TOP := nks_dmrs_top
 DMRS_BUILDS := large small
-DMRS_MAKEFILES := dv/dmrs/dmrs.mk dv/dmrs/model/model.mk
+DMRS_MAKEFILES := dv/dmrs/dmrs.mk dv/dmrs/model/model.mk dv/dmrs/seq/seq.mk
 
 # the merge testbench adds its own targets
 -include $(MERGE_MAKEFILE)
@@ -128,9 +128,10 @@ test: test-files
 	$(MAKE) qrd-test BUILD=$(BUILD)
 	$(MAKE) dmrs-test BUILD=$(BUILD)
 
-# the estimator's model selftest and top-level tests
+# the estimator's model selftest, sequence unit testbench and top-level tests
 dmrs-test: test-files
 	$(MAKE) -f dv/dmrs/model/model.mk dmrs-model-test BUILD=$(BUILD)
+	$(MAKE) -f dv/dmrs/seq/seq.mk dmrs-seq-test BUILD=$(BUILD)
 	$(MAKE) -f dv/dmrs/dmrs.mk dmrs-test BUILD=$(BUILD)
 
 # the engine's model selftest, unit testbenches and top-level tests
