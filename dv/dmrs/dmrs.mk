@@ -35,6 +35,12 @@ DMRS_HEADERS := dv/dmrs/tb/bench.h dv/dmrs/tb/stimulus.h dv/dmrs/tests/tests.h d
 DMRS_INCLUDES := -I$(CURDIR)/dv/dmrs/tb -I$(CURDIR)/dv/dmrs/tests -I$(CURDIR)/dv/dmrs/model
 DMRS_COVERAGE_FLAGS := --coverage-line --coverage-user
 
+# the estimator's properties as concurrent assertions, in both models
+DMRS_PROPERTY_BINDS ?= $(wildcard formal/nks_dmrs_props_bind.sv)
+
+# cover points of the test plan, bound into the Verilator models only
+DMRS_COVER_BINDS := $(wildcard dv/coverage/nks_dmrs_cover_*.sv)
+
 # coverage data of the default test list, for the coverage report
 DMRS_COVERAGE_DATA := $(DMRS_DV_BUILD)/coverage
 DMRS_COVERAGE = $(if $(filter dv/dmrs/tests/tests.list,$(DMRS_TESTS)),$(DMRS_COVERAGE_DATA)/$(1))
@@ -74,16 +80,19 @@ dmrs-dv-build: $(foreach build,$(DMRS_BUILDS),$(DMRS_DV_BUILD)/verilator-$(build
 
 .SECONDEXPANSION:
 
-$(DMRS_DV_BUILD)/verilator-%/Vnks_dmrs_top: $$(DMRS_FILELIST_$$*) $$(call DMRS_RTL,$$*) $(DMRS_SOURCES) $(DMRS_HEADERS)
+$(DMRS_DV_BUILD)/verilator-%/Vnks_dmrs_top: $$(DMRS_FILELIST_$$*) $$(call DMRS_RTL,$$*) $(DMRS_SOURCES) $(DMRS_HEADERS) \
+  $(DMRS_COVER_BINDS) $(DMRS_PROPERTY_BINDS)
 	@$(call dmrs_need_tools,$(VERILATOR) $(CXX))
 	@mkdir -p $(@D)
-	$(VERILATOR) $(call dmrs_flags,$*,$(DMRS_COVERAGE_FLAGS)) -Mdir $(@D) > $(@D)/build.log 2>&1 \
+	$(VERILATOR) $(call dmrs_flags,$*,$(DMRS_COVERAGE_FLAGS) $(DMRS_COVER_BINDS) $(DMRS_PROPERTY_BINDS)) -Mdir $(@D) \
+	  > $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; exit 1; }
 
-$(DMRS_DV_BUILD)/simulator-%/Vnks_dmrs_top: $$(DMRS_FILELIST_$$*) $$(call DMRS_RTL,$$*) $(DMRS_SOURCES) $(DMRS_HEADERS)
+$(DMRS_DV_BUILD)/simulator-%/Vnks_dmrs_top: $$(DMRS_FILELIST_$$*) $$(call DMRS_RTL,$$*) $(DMRS_SOURCES) $(DMRS_HEADERS) \
+  $(DMRS_PROPERTY_BINDS)
 	@$(call dmrs_need_tools,$(firstword $(SIM_VERILATE)) $(CXX))
 	@mkdir -p $(@D)
-	$(SIM_VERILATE) $(call dmrs_flags,$*) -Mdir $(@D) > $(@D)/build.log 2>&1 \
+	$(SIM_VERILATE) $(call dmrs_flags,$*,$(DMRS_PROPERTY_BINDS)) -Mdir $(@D) > $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; exit 1; }
 
 # the shared runner reads the list; the estimator has no case files
