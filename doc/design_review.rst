@@ -291,3 +291,87 @@ RTL was written, added P6.
      - ``make model`` (counterexample ``no-open-limit`` without the rule, no
        error with it at three engine slots against two), the engine's and
        the chain's ``nine_open`` tests.
+
+Channel and noise estimator
+---------------------------
+
+The plan of the channel and noise estimator was given, with the requirements
+and the engine's channel-port specification, to a reviewer who worked jobs
+through the units and into the engine's port. The DMRS rules, the integer
+widths and the packet format were found to agree. The plan was fixed for the
+five findings below before the specification was written. The tests named
+are in the estimator's test list and ran on both builds under Verilator and
+the simulator of record.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - ER1
+     - One-block jobs A to D (tags 10 to 13), and A's sample packet misses
+       TLAST. Pairing by order discards B's packet as A's tail, B takes C's
+       packet, every later job is poisoned, and the last job waits for a
+       packet forever. An early TLAST in block 5 also left block 4 filtered
+       with block 5's partial sums.
+     - high
+     - Sample packets are paired by TUSER and end at the job's beat count.
+       Later beats with the same tag are discarded, a first beat that matches
+       a younger waiting job closes the older ones as framing-faulty, and one
+       that matches none is an orphan. The last complete block before a
+       framing fault is the job's last for the filter and the N0 window.
+     - ``scenario`` tests ``sample_last_missing`` (the case itself first),
+       ``sample_last_early`` (block 5 of 8 with the filter and the window),
+       ``sample_skipped``, ``orphans``, ``tag_change`` and ``fault_mix``,
+       each followed by good jobs, bit-exact against the model.
+   * - ER2
+     - Three-tap smoothing, a two-block job and then a one-block job at full
+       rate. Both packets of the first job became formable in one window, and
+       moving one collided with the next job's packet, so every later packet
+       slipped.
+     - high
+     - Residuals are formed in the admission window and every packet two
+       windows after admission, one packet per window, and windows follow
+       every 24 cycles while work is in flight.
+     - ``scenario`` tests ``short_jobs_rate`` and ``job_sizes`` (1, 2 and
+       275 blocks mixing smoothing and N0 modes), ``rate`` tests that
+       require every packet to follow the previous one by exactly 24 cycles,
+       and ``latency`` tests that require the same latency for every block.
+   * - ER3
+     - Type 1 single-symbol DMRS at one beat a cycle: blocks arrive every 12
+       cycles and wait up to 33 cycles for admission, so a latency of 64
+       cycles from the last beat could not hold and was not fixed.
+     - high
+     - Latency is stated from admission (at most 80 cycles, fixed), with a
+       separate admission delay of at most 8 cycles when the previous
+       admission is 24 cycles back.
+     - ``latency`` tests with input paced at one block per 24 cycles (77
+       cycles large, 71 small, the same for every block) and at full input
+       rate (packets still 24 cycles apart).
+   * - ER4
+     - A 273-block carrier 4 blocks above point A, allocation of its top 10
+       blocks: first common block 267, and ``start + count = 277 > 275``
+       gave a header fault, though common block indices run to 2473.
+     - high
+     - First block 0 to 2473, count 1 to 275, ``start + count <= 2474``, and
+       jump matrices for twelve bits of block offset.
+     - ``scenario`` test ``common_blocks`` (blocks 0, 274, 2199 and 2464 to
+       2473) bit-exact against the model, the model selftest's check of its
+       sequence against a bit-serial generator at the same blocks, and the
+       sequence unit's testbench against its own bit-serial generator.
+   * - ER5
+     - Report port held, channel port ready, one-block jobs back to back.
+       Once the report buffer was full the next report had nowhere to go,
+       since admission checked only channel credits, and header-faulted jobs
+       need report entries too.
+     - high
+     - A job's first block is admitted, and a header-faulted job's token,
+       only against a free report entry, reserved like a channel credit.
+     - ``hold`` tests with the report port held for long stretches under
+       one-block and header-faulted jobs, and ``scenario`` test
+       ``report_hold``: no report lost, at most eight owed, admission
+       resumes.
