@@ -36,6 +36,7 @@ DMRS_MAKEFILES := dv/dmrs/dmrs.mk dv/dmrs/model/model.mk dv/dmrs/seq/seq.mk
 -include dv/coverage/coverage.mk
 -include dv/perf/perf.mk
 -include dv/qrd/perf/perf.mk
+-include dv/dmrs/perf/perf.mk
 -include formal/formal.mk
 -include dv/mutants/mutants.mk
 -include syn/flow.mk
