@@ -24,6 +24,23 @@ register also reports version 1.1.
                └───────────────────────────────────────────────────────────────┘
 ```
 
+The second companion block, nks_dmrs, is an uplink DMRS channel and noise
+estimator. It takes the received DMRS resource elements of a PUSCH
+allocation and sends the engine one channel packet per resource block, in
+the engine's channel format, with a report per allocation. Its ID register
+reports version 1.2, the release in which it is to be signed off. The three
+blocks form one receive chain on one clock and one reset:
+
+```
+              ┌──────── nks_dmrs ────────┐   channel    ┌─ nks_qrd ─┐  context  ┌─ nks_top ─┐
+ job AXIS ───►│ job ─► seq               ├─────────────►│           ├──────────►│           ├─► LLR AXIS
+ sample AXIS ►│ despread ─► noise ─►     │              │           │  vector   │           │
+              │ smooth ─► out            ├─► report     │           ├──────────►│           │
+ APB4 ───────►│ registers                │  AXIS        │           ├─► order   │           │
+              └──────────────────────────┘  receive AXIS ►           │           │           │
+                                                              └───────────┘           └───────────┘
+```
+
 Inside the detector:
 
 ```
@@ -108,6 +125,41 @@ of the protocol between the rings in
 [doc/qrd_test_plan.rst](doc/qrd_test_plan.rst). The engine and the detector
 must share one reset.
 
+## Channel and noise estimator features
+
+- Two builds from one configuration struct, selected with the detector's
+  build macro: large (4 layers, 8 receive antennas) and small (2 layers, 4
+  antennas), with the same ports. Their packets match the engine's builds.
+- PUSCH DMRS of configuration types 1 and 2, single and double symbol, any
+  antenna ports of those types, mixed CDM groups with their own scrambling
+  identity, n_SCID and lambda term, and allocations of 1 to 275 blocks
+  anywhere up to common resource block 2473.
+- Gold sequences from jumped generators: seven 31-bit states per job are
+  moved to bit 1600 and to the allocation's first block by constant jump
+  matrices in seven cycles, while the previous job streams.
+- Descrambling by sign changes and adds, cover-code despreading, exact
+  per-block sums and group energies, and exact non-negative residuals.
+- H per block from the sums, unsmoothed or with a three-tap filter inside
+  the job, scaled by a constant of type, duration and CDM groups without
+  data, in the engine's units. N0 per block, over a three-block window, or
+  the job's own value, from reciprocal tables with no divider. Every
+  rounding is stated, so the RTL matches the C++ reference model beat for
+  beat.
+- Sample packets are paired with jobs by tag, so a missing or early TLAST, a
+  skipped or orphan packet, or a tag change costs only the jobs involved.
+  Blocks that were not received leave as poisoned packets that the engine
+  and the detector poison in turn.
+- One block every 24 cycles with fixed latency: blocks are admitted against
+  channel credits and report entries, and nothing stalls after admission.
+- APB registers with enable, sticky errors with an interrupt, status,
+  saturating job, block and saturation counters, identifier and build
+  fields, described in [include/nks_dmrs_regs.h](include/nks_dmrs_regs.h).
+
+The estimator is specified in [doc/dmrs_interface.rst](doc/dmrs_interface.rst)
+and its units in [doc/dmrs_architecture.rst](doc/dmrs_architecture.rst). Its
+testbench is described in [dv/dmrs/README.rst](dv/dmrs/README.rst). The
+estimator, the engine and the detector must share one reset.
+
 ## Running
 
 `.ci/run` installs the packages that the checks use and then runs `make ci`.
@@ -119,9 +171,9 @@ behind each step, and their versions, are listed in
 
 | Target | What it does | `make ci` | `make full` |
 |---|---|---|---|
-| `lint` | Verilator `-Wall` and slang on both builds of each block | all | all |
+| `lint` | Verilator `-Wall` and slang on both builds of each block (detector, engine, estimator) | all | all |
 | `elab` | the synthesis tool's lint with latch, loop and driver checks, both builds of each block | all | all |
-| `test` | the detector's model self-test, merge unit testbench, top-level tests of both builds under Verilator and the simulator of record and short performance runs; the engine's model self-test, inverse square root and step testbenches and top-level tests of both builds under both simulators; the chain of the engine feeding the detector, both builds | all | all |
+| `test` | the detector's model self-test, merge unit testbench, top-level tests of both builds under Verilator and the simulator of record and short performance runs; the engine's model self-test, inverse square root and step testbenches and top-level tests of both builds under both simulators; the chain of the engine feeding the detector, both builds; the estimator's model selftest, sequence unit testbench and top-level tests of both builds under both simulators | all | all |
 | `coverage` | line and branch coverage of each block's RTL (at least 90 %) and every cover point of each test plan | all | all |
 | `formal` | SymbiYosys proofs of ordering, ownership, credits and progress in both blocks | all, the merge order to depth 16 | all, the merge order to depth 20 (`formal-full`) |
 | `formal-sim` | the same properties as concurrent assertions, in chosen tests of each block under both simulators | all | all |
@@ -270,6 +322,19 @@ switching activity:
 | Die area, utilization | 37,084 um², 47.5 % | 88,497 um², 47.9 % |
 | Standard cells, macros | 120,599, 0 | 283,605, 5 (the Q store) |
 | Total power, slow corner | 16.6 mW | 47.0 mW |
+
+### Channel and noise estimator
+
+| Figure | Requirement | Measured | Make target |
+|---|---|---|---|
+| Rate, headers sent ahead, outputs ready, single and double symbol, jobs of 1, 2, 60 and mixed sizes up to 275 blocks | one block every 24 cycles | 24.000 cycles, every packet 24 cycles after the previous, both builds | `make test` (estimator `rate` tests) |
+| Admission delay, last sample beat to admission | at most 8 cycles, fixed | 4 cycles by design (the sums' pipeline), within the port figure below | `make test` (estimator `latency` tests) |
+| Admission to the first channel beat | at most 80 cycles, fixed | 73 cycles (large), 67 (small), within the port figure below | `make test` (estimator `latency` tests) |
+| Last sample beat to the first channel beat, blocks paced at one per 24 cycles | fixed, at most 88 cycles | 77 cycles (large), 71 (small), the same for every block | `make test` (estimator `latency` tests) |
+| Reports owed with the report port held | no report lost | at most 8 owed, admission resumes | `make test` (estimator `hold` tests) |
+| Model against the bit-serial Gold generator | equal | 430 runs, both types, start blocks 0, 274, 2199, 2464 to 2473 and random | `make test` (`dmrs-model-test`) |
+| Sequence unit against its testbench's bit-serial generator | equal | about 285,000 chunk checks over two seeds per build | `make test` (`dmrs-seq-test`) |
+| Top-level tests against the model | every channel and report beat equal | 78 lines per build under Verilator and 12 under the simulator of record, all passing | `make test` (`dmrs-test`) |
 
 ## Known issues
 
