@@ -199,7 +199,8 @@ proves the netlists equal to their RTL, and `make gls` and `make gls-qrd` run
 the small-build netlists from an unknown state through resets, register
 accesses and traffic. `make perf-ber`, `make perf-nmse` and `make perf-prune`
 measure the detector's detection quality, and `make perf-qrd`,
-`make perf-qrd-ber` and `make perf-qrd-llr` the engine's. `make model` checks
+`make perf-qrd-ber` and `make perf-qrd-llr` the engine's, and `make perf-dmrs`
+and `make perf-dmrs-ber` the estimator's. `make model` checks
 the protocol between the engine's ring and the detector's ring with Rumur
 (Debian package `rumur`). All of these run outside CI. The tests are described
 in [dv/tests/README.rst](dv/tests/README.rst), [dv/chain/README.rst](dv/chain/README.rst)
@@ -335,6 +336,12 @@ switching activity:
 | Model against the bit-serial Gold generator | equal | 430 runs, both types, start blocks 0, 274, 2199, 2464 to 2473 and random | `make test` (`dmrs-model-test`) |
 | Sequence unit against its testbench's bit-serial generator | equal | about 285,000 chunk checks over two seeds per build | `make test` (`dmrs-seq-test`) |
 | Top-level tests against the model | every channel and report beat equal | 78 lines per build under Verilator and 12 under the simulator of record, all passing | `make test` (`dmrs-test`) |
+| H NMSE against the double-precision model, 0 to 30 dB, both types and durations, smoothing on and off, 4 x 8 and 2 x 4 | at most -40 dB | worst -66.2 dB (4 x 8, smoothing on, 0 dB) | `make perf-dmrs` |
+| N0 NMSE against the double-precision model, same conditions | at most -30 dB | worst -100.4 dB | `make perf-dmrs` |
+| Mean N0 on channels constant over each block, 0 to 30 dB | within 0.2 dB of the true N0 | -0.006 to +0.005 dB | `make perf-dmrs` |
+| Spread of the per-block N0 | reported | 0.54 to 1.11 dB per block, 0.32 to 0.64 dB with the three-block window | `make perf-dmrs` |
+| Chain BER loss at 1e-3 against the double-precision estimator, K = 16 | at most 0.1 dB | 0.000 dB (4x4 16-QAM, type 1 single symbol), 0.000 dB (8x4 64-QAM, type 2 double symbol) | `make perf-dmrs-ber` |
+| Chain BER loss at 1e-3 against perfect knowledge of each block's mean channel and N0, 100 ns rms delay spread, with and without a 130 ns offset | reported | 0.74 to 4.78 dB over type, duration and smoothing, on 8x4 QPSK (table in [dv/dmrs/perf/README.rst](dv/dmrs/perf/README.rst)) | `make perf-dmrs-ber` |
 
 ## Known issues
 
