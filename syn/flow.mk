@@ -13,11 +13,16 @@ QRD_FLOW_BUILDS := qrd-large qrd-small
 QRD_FLOW_TOP := nks_qrd_top
 qrd_flow_list = rtl/nks_qrd_$(1:qrd-%=%).f
 
-.PHONY: synth pnr eqcheck gls $(addprefix synth-,$(FLOW_BUILDS) $(QRD_FLOW_BUILDS))
+# the estimator, synthesized and timed as the engine is
+DMRS_FLOW_BUILDS := dmrs-large dmrs-small
+DMRS_FLOW_TOP := nks_dmrs_top
+dmrs_flow_list = rtl/nks_dmrs_$(1:dmrs-%=%).f
+
+.PHONY: synth pnr eqcheck gls $(addprefix synth-,$(FLOW_BUILDS) $(QRD_FLOW_BUILDS) $(DMRS_FLOW_BUILDS))
 .PHONY: $(addprefix pnr-,$(FLOW_BUILDS) $(QRD_FLOW_BUILDS))
 .PHONY: $(addprefix eqcheck-,$(FLOW_BUILDS) $(QRD_FLOW_BUILDS))
 
-synth: $(addprefix synth-,$(FLOW_BUILDS) $(QRD_FLOW_BUILDS))
+synth: $(addprefix synth-,$(FLOW_BUILDS) $(QRD_FLOW_BUILDS) $(DMRS_FLOW_BUILDS))
 pnr: pnr-small pnr-qrd-small
 eqcheck: $(addprefix eqcheck-,$(FLOW_BUILDS) $(QRD_FLOW_BUILDS))
 
@@ -39,6 +44,7 @@ synth-$(1): $(BUILD)/synth-$(1)/$(3).v
 endef
 $(foreach build,$(FLOW_BUILDS),$(eval $(call flow_synth_rules,$(build),rtl/nks_$(build).f,nks_top)))
 $(foreach build,$(QRD_FLOW_BUILDS),$(eval $(call flow_synth_rules,$(build),$(call qrd_flow_list,$(build)),$(QRD_FLOW_TOP))))
+$(foreach build,$(DMRS_FLOW_BUILDS),$(eval $(call flow_synth_rules,$(build),$(call dmrs_flow_list,$(build)),$(DMRS_FLOW_TOP))))
 
 # layout of the synthesized netlist, from scratch on every call
 # a PNR_MEMORY_GB of 0 sets no bound
