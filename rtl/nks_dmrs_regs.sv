@@ -133,11 +133,13 @@ module nks_dmrs_regs
   assign irq_o = irq_q;
 
   // event counters
-  // The clear takes effect first, so an event in the clear cycle is counted.
+  // The clear takes effect first, so an event in the clear cycle is counted. The clear selects
+  // after the adder, because it is decoded from paddr late in the cycle.
   function automatic logic [COUNT_W-1:0] count_next(logic [COUNT_W-1:0] count, logic clear,
                                                     logic [SAT_ADD_W-1:0] add);
     logic [COUNT_W:0] sum;
-    sum = {1'b0, clear ? COUNT_W'(0) : count} + (COUNT_W + 1)'(add);
+    sum = {1'b0, count} + (COUNT_W + 1)'(add);
+    if (clear) return COUNT_W'(add);
     return sum[COUNT_W] ? COUNT_MAX : sum[COUNT_W-1:0];
   endfunction
 
