@@ -33,6 +33,20 @@ QRD_UNITS = [
 QRD_ORDER = ["nks_qrd_regs", "nks_qrd_load", "nks_qrd_step", "nks_qrd_form", "nks_ram_1r1w (Q store)", "nks_qrd_ring",
              "nks_qrd_apply", "nks_qrd_out", "nks_qrd_top"]
 
+# estimator units by the instance path below nks_dmrs_top, as rtl/nks_dmrs_top.sv names them
+# The channel and report buffers are counted in nks_dmrs_out, which places them.
+DMRS_UNITS = [
+    (re.compile(r"u_regs$"), "nks_dmrs_regs"),
+    (re.compile(r"u_job$"), "nks_dmrs_job"),
+    (re.compile(r"u_seq$"), "nks_dmrs_seq"),
+    (re.compile(r"u_despread$"), "nks_dmrs_despread"),
+    (re.compile(r"u_noise$"), "nks_dmrs_noise"),
+    (re.compile(r"u_smooth$"), "nks_dmrs_smooth"),
+    (re.compile(r"u_out$"), "nks_dmrs_out"),
+]
+DMRS_ORDER = ["nks_dmrs_regs", "nks_dmrs_job", "nks_dmrs_seq", "nks_dmrs_despread", "nks_dmrs_noise",
+              "nks_dmrs_smooth", "nks_dmrs_out", "nks_dmrs_top"]
+
 
 def fail(message):
     print(f"error: {message}", file=sys.stderr)
@@ -98,29 +112,36 @@ def unit_of(name):
     return unit
 
 
-def qrd_unit_of(name):
+def path_unit_of(name, table, top):
     parts = name.split(".")
     for depth in range(1, len(parts)):
         prefix = ".".join(parts[:depth])
-        for pattern, unit in QRD_UNITS:
+        for pattern, unit in table:
             match = pattern.match(prefix)
             if match:
                 return f"{unit} {match.group(1)}" if match.groups() else unit
     # anything below an instance that the table lacks would be counted as top
     if len(parts) > 1 and re.match(r"^(u|g)_", parts[0]):
         fail(f"{name} lies in an instance that the unit table lacks")
-    return "nks_qrd_top"
+    return top
+
+
+PATH_TABLES = {
+    "nks_qrd_top": (QRD_UNITS, QRD_ORDER),
+    "nks_dmrs_top": (DMRS_UNITS, DMRS_ORDER),
+}
 
 
 class Design:
     def __init__(self, top):
-        if top not in ("nks_top", "nks_qrd_top"):
+        if top != "nks_top" and top not in PATH_TABLES:
             fail(f"no unit table for the top {top}")
-        self.qrd = top == "nks_qrd_top"
-        self.order = list(QRD_ORDER if self.qrd else ORDER)
+        self.top = top
+        self.table, order = PATH_TABLES.get(top, (None, ORDER))
+        self.order = list(order)
 
     def unit(self, name):
-        return qrd_unit_of(name) if self.qrd else unit_of(name)
+        return path_unit_of(name, self.table, self.top) if self.table else unit_of(name)
 
     # steps are listed by position, as many as the build has
     def rows(self, units):
