@@ -192,8 +192,8 @@ recompiles only the files that its change touches.
 | `.ci/run` on 2 cores (`taskset -c 0,1`, empty HOME, a clean clone) | passed in 45.2 minutes (2,713 s), with layout, equivalence and proof runs busy on the remaining six cores | 2026-12-21 |
 | `.ci/run` on 8 cores, empty HOME, a clean clone | passed in 16.3 minutes (977 s), with no other run on the machine | 2026-12-21 |
 
-`make synth` synthesizes both builds of each block and times setup at the
-slow corner and hold at the fast corner. `make pnr` lays out the small build of
+`make synth` synthesizes both builds of each block (detector, engine and
+estimator) and times setup at the slow corner and hold at the fast corner. `make pnr` lays out the small build of
 each block (`make pnr-qrd-large` the engine's large build), `make eqcheck`
 proves the netlists equal to their RTL, and `make gls` and `make gls-qrd` run
 the small-build netlists from an unknown state through resets, register
@@ -342,6 +342,23 @@ switching activity:
 | Spread of the per-block N0 | reported | 0.54 to 1.11 dB per block, 0.32 to 0.64 dB with the three-block window | `make perf-dmrs` |
 | Chain BER loss at 1e-3 against the double-precision estimator, K = 16 | at most 0.1 dB | 0.000 dB (4x4 16-QAM, type 1 single symbol), 0.000 dB (8x4 64-QAM, type 2 double symbol) | `make perf-dmrs-ber` |
 | Chain BER loss at 1e-3 against perfect knowledge of each block's mean channel and N0, 100 ns rms delay spread, with and without a 130 ns offset | reported | 0.74 to 4.78 dB over type, duration and smoothing, on 8x4 QPSK (table in [dv/dmrs/perf/README.rst](dv/dmrs/perf/README.rst)) | `make perf-dmrs-ber` |
+| Worst setup slack at 480 MHz, slow corner, ideal clocks | no negative slack | +136.2 ps (large), +139.9 ps (small), no failing endpoint | `make synth-dmrs-large`, `make synth-dmrs-small` |
+| Worst hold slack, fast corner, ideal clocks, before layout | reported | +13.8 ps (large), +28.2 ps (small) | `make synth` |
+
+Flip-flops and multipliers by unit, from `make synth` (multipliers are
+products of two variable operands, one for each part of a product that the
+RTL splits; products by a constant are not counted):
+
+| Unit | Large build | Small build |
+|---|---|---|
+| nks_dmrs_regs | 106, 0 | 106, 0 |
+| nks_dmrs_job | 2,182, 3 | 2,126, 3 |
+| nks_dmrs_seq | 453, 0 | 453, 0 |
+| nks_dmrs_despread | 6,982, 16 | 3,450, 8 |
+| nks_dmrs_noise | 3,213, 8 | 1,535, 2 |
+| nks_dmrs_smooth | 5,793, 11 | 2,763, 11 |
+| nks_dmrs_out | 4,538, 4 (channel buffer in two macros) | 5,858, 4 |
+| total | 23,267, 42 | 16,291, 28 |
 
 ## Known issues
 
