@@ -40,6 +40,7 @@ DMRS_MAKEFILES := dv/dmrs/dmrs.mk dv/dmrs/model/model.mk dv/dmrs/seq/seq.mk
 -include formal/formal.mk
 -include dv/mutants/mutants.mk
 -include syn/flow.mk
+-include dv/dmrs/gls/gls.mk
 -include formal/protocol/model.mk
 
 LINT_TARGETS := $(addprefix lint-,$(BUILDS))
