@@ -30,15 +30,26 @@ UNITS = [
     ('qrd_apply', ['nks_qrd_apply.sv']),
     ('qrd_out', ['nks_qrd_out.sv']),
     ('qrd_top', ['nks_qrd_top.sv']),
+    ('dmrs_regs', ['nks_dmrs_regs.sv']),
+    ('dmrs_job', ['nks_dmrs_job.sv']),
+    ('dmrs_seq', ['nks_dmrs_seq.sv']),
+    ('dmrs_despread', ['nks_dmrs_despread*.sv']),
+    ('dmrs_noise', ['nks_dmrs_noise.sv']),
+    ('dmrs_smooth', ['nks_dmrs_smooth.sv']),
+    ('dmrs_out', ['nks_dmrs_out.sv']),
+    ('dmrs_top', ['nks_dmrs_top.sv']),
 ]
 
 UNIT_TESTS = {
     'merge': 'Makefile:merge-test',
     'qrd_step': 'dv/qrd/step/step.mk:qrd-step-test',
     'qrd_rsqrt': 'dv/qrd/model/model.mk:qrd-rsqrt-test',
+    'dmrs_job': 'dv/dmrs/seq/seq.mk:dmrs-seq-test',
+    'dmrs_seq': 'dv/dmrs/seq/seq.mk:dmrs-seq-test',
 }
 TOP_TEST = 'dv/dv.mk:test-verilator-small DV_TESTS=dv/mutants/top_tests.list'
 QRD_TOP_TEST = 'dv/qrd/qrd.mk:qrd-test-verilator-small QRD_TESTS=dv/mutants/qrd_top_tests.list'
+DMRS_TOP_TEST = 'dv/dmrs/dmrs.mk:dmrs-test-verilator-small DMRS_TESTS=dv/mutants/dmrs_top_tests.list'
 
 COLUMNS = ['id', 'unit', 'file', 'line', 'kind', 'operator', 'old', 'new', 'test']
 REASONS = ('build error', 'line gone')
@@ -393,6 +404,7 @@ def candidates(path):
     skip = []
     in_comment = False
     previous = ''
+    declared = False
     with open(path) as source:
         lines = source.read().split('\n')
     for number, text in enumerate(lines, 1):
@@ -431,7 +443,10 @@ def candidates(path):
             continue
         continuation = previous.endswith(CONTINUES)
         previous = code
-        if any(hidden for _, hidden in skip) or DECLARATION.match(code) or EXCLUDED.search(text):
+
+        # a declaration split over lines, such as a localparam concatenation, stays whole
+        declared = bool(DECLARATION.match(code)) or (continuation and declared)
+        if any(hidden for _, hidden in skip) or declared or EXCLUDED.search(text):
             continue
         line = Line(code, continuation)
         if any(op(line) not in (None, code) for _, op in OPERATORS + [FALLBACK]):
@@ -501,6 +516,8 @@ def row_number(identifier):
 def test_of(unit):
     if unit in UNIT_TESTS:
         return UNIT_TESTS[unit]
+    if unit.startswith('dmrs_'):
+        return DMRS_TOP_TEST
     return QRD_TOP_TEST if unit.startswith('qrd_') else TOP_TEST
 
 
