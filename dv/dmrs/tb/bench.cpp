@@ -227,6 +227,7 @@ void Bench::start_reset(int cycles, bool apb_setup) {
   early_cleared_ = 0;
   early_item_ = -1;
   for (uint64_t& count : early_counts_) count = 0;
+  for (uint64_t& count : count_slack_) count = 0;
   irq_expected_ = 0;
   irq_stable_ = 0;
   first_job_edge = -1;
@@ -647,15 +648,15 @@ bool Bench::expected_read(uint32_t addr, uint32_t* value, bool* slverr, bool* ex
       return true;
     case reg::kJobCount:
       *value = static_cast<uint32_t>(std::min<uint64_t>(model.job_count, 0xFFFFFFFFu));
-      *exact = settled;
+      *exact = settled && count_slack_[0] == 0;
       return true;
     case reg::kBlockCount:
       *value = static_cast<uint32_t>(std::min<uint64_t>(model.block_count, 0xFFFFFFFFu));
-      *exact = settled;
+      *exact = settled && count_slack_[1] == 0;
       return true;
     case reg::kSatCount:
       *value = static_cast<uint32_t>(std::min<uint64_t>(model.sat_count, 0xFFFFFFFFu));
-      *exact = settled;
+      *exact = settled && count_slack_[2] == 0;
       return true;
     default:
       *value = 0;
@@ -707,8 +708,10 @@ void Bench::check_read(uint32_t addr, uint32_t value, bool slverr) {
     case reg::kBlockCount:
     case reg::kSatCount: {
       int index = static_cast<int>((addr & 0xFFC) - reg::kJobCount) / 4;
-      long low = index == 0 ? reports_out : index == 1 ? good_packets_out : saturated_out;
+      long out = index == 0 ? reports_out : index == 1 ? good_packets_out : saturated_out;
+      long low = std::max(0L, out - static_cast<long>(count_slack_[index]));
       uint64_t high = std::max<uint64_t>(expected, std::min<uint64_t>(early_counts_[index], 0xFFFFFFFFu));
+      high = std::min<uint64_t>(high + count_slack_[index], 0xFFFFFFFFu);
       check(value >= static_cast<uint64_t>(low) && value <= high,
             where + ", outside " + std::to_string(low) + " to " + std::to_string(high));
       break;
@@ -731,6 +734,11 @@ void Bench::on_apb(uint32_t prdata, bool pslverr) {
         if (!enable_ && enable) enable_edge_ = cycle_;
         enable_ = enable;
         if (apb_data_ & 2) {
+          uint64_t packets = (model.channel.size() + nks_dmrs::channel_beats(build) - 1) /
+                             nks_dmrs::channel_beats(build);
+          count_slack_[0] = (model.report.size() + nks_dmrs::report_beats(build) - 1) / nks_dmrs::report_beats(build);
+          count_slack_[1] = packets;
+          count_slack_[2] = packets * 2 * (nks_dmrs::channel_beats(build) - 3);
           model.job_count = 0;
           model.block_count = 0;
           model.sat_count = 0;

@@ -336,6 +336,9 @@ class Bench {
   int early_item_ = -1;
   // the model's counters once that beat is taken, since closed jobs may count early
   uint64_t early_counts_[3] = {};
+  // Outputs owed when the counters were last cleared in traffic. The design
+  // may count each of them after the clear or before it.
+  uint64_t count_slack_[3] = {};
   uint32_t irq_expected_ = 0;
   int irq_stable_ = 0;
 

@@ -202,6 +202,7 @@ struct Background {
   long mask_period = 0;
   long clear_period = 0;
   long enable_period = 0;
+  long count_clear_period = 0;
   int enable_low_max = 300;
 };
 
@@ -211,6 +212,7 @@ Background background_from(const Options& options) {
   background.mask_period = options.number("mask_writes", 0);
   background.clear_period = options.number("err_clears", 0);
   background.enable_period = options.number("enable_toggles", 0);
+  background.count_clear_period = options.number("count_clears", 0);
   background.enable_low_max = static_cast<int>(options.number("enable_low", 300));
   return background;
 }
@@ -233,6 +235,9 @@ bool run_traffic(Bench* bench, const Background& background, long limit) {
         enable_at = bench->cycle() + draw(bench, 1, background.enable_low_max);
       } else if (background.mask_period > 0 && chance(bench, 1.0 / background.mask_period)) {
         bench->apb_post_write(reg::kIrqMask, static_cast<uint32_t>(bench->rng()), static_cast<uint8_t>(draw(bench, 0, 15)));
+      } else if (enable_at < 0 && background.count_clear_period > 0 &&
+                 chance(bench, 1.0 / background.count_clear_period)) {
+        bench->apb_post_write(reg::kCtrl, 0x3, 0x1);
       } else if (background.clear_period > 0 && chance(bench, 1.0 / background.clear_period)) {
         bench->apb_post_write(reg::kErr, static_cast<uint32_t>(bench->rng()), static_cast<uint8_t>(draw(bench, 0, 15)));
       } else if (background.read_period > 0 && chance(bench, 1.0 / background.read_period)) {
@@ -633,6 +638,66 @@ void reset_traffic(Bench* bench, const Options& options) {
   finish(bench, true);
 }
 
+// Discarded runs that end at the next packet's first beat rather than at a
+// TLAST: the packet of a job with a header fault, and an orphan packet. Jobs
+// are let out one at a time, so that the faulty job is alone in the queue and
+// its first sample beat is taken in the cycle after its job packet ends.
+void discard_cuts(Bench* bench, const Options& options) {
+  traffic_from(bench, options);
+  bench->traffic.job.probability = bench->traffic.smp.probability = 1.0;
+  bench->traffic.job.burst = bench->traffic.smp.burst = 0;
+  Plan plan(bench, options);
+  std::vector<bool> orphan;
+  const std::vector<nks_dmrs::HeaderFault>& faults = nks_dmrs::header_faults();
+  int rounds = static_cast<int>(options.number("rounds", 20));
+  for (int round = 0; round < rounds; ++round) {
+    plan.add(plan.job());
+
+    plan.add_faulty(faults[static_cast<size_t>(draw(bench, 0, static_cast<int>(faults.size()) - 1))]);
+    std::vector<nks_dmrs::SampleBeat>& faulty = bench->schedule.samples.back().beats;
+    faulty.resize(static_cast<size_t>(draw(bench, 1, static_cast<int>(faulty.size()))));
+    faulty.back().last = false;
+
+    int after = plan.add(plan.job());
+    plan.add_orphan(after, draw(bench, 1, 30));
+    bench->schedule.samples.back().beats.back().last = false;
+    orphan.resize(bench->schedule.samples.size(), false);
+    orphan.back() = true;
+  }
+  plan.add(plan.job());
+  orphan.resize(bench->schedule.samples.size(), false);
+
+  // A job starts once every sample packet of the jobs before it has been sent.
+  // An orphan's first beat waits for a queued job, so it does not hold the next one.
+  std::vector<int> gate(bench->schedule.jobs.size(), 0);
+  for (size_t job = 0; job < gate.size(); ++job) {
+    for (size_t index = 0; index < orphan.size(); ++index) {
+      if (!orphan[index] && bench->schedule.samples[index].after < static_cast<int>(job)) {
+        gate[job] = static_cast<int>(index) + 1;
+      }
+    }
+  }
+
+  bench->reset(3);
+  bench->apb_write(reg::kIrqMask, 0xF);
+  bench->settled = false;
+  bench->traffic.job_limit = 0;
+  long stop = bench->cycle() + options.number("limit", 400000);
+  while (!bench->done() && !bench->stopped() && bench->cycle() < stop) {
+    size_t next = static_cast<size_t>(bench->jobs_sent());
+    if (next < gate.size() && bench->samples_sent() >= gate[next]) bench->traffic.job_limit = static_cast<int>(next) + 1;
+    bench->step();
+  }
+  bench->traffic.job_limit = -1;
+  bench->check(bench->cycle() < stop, "traffic did not finish");
+  bench->run(4);
+  bench->settled = true;
+  uint32_t raised = 0x1 | 0x4 | 0x8;
+  bench->check((bench->err_raised & raised) == raised,
+               "the cuts should raise ERR " + hex32(raised) + ", the model raised " + hex32(bench->err_raised));
+  finish(bench, true);
+}
+
 // jobs of the counts in +counts (cycled), sent ahead with every valid and ready high
 void rate(Bench* bench, const Options& options) {
   set_all(bench, 1.0, 1.0);
@@ -727,6 +792,7 @@ bool run_test(const std::string& name, Bench* bench, const Options& options) {
   static const std::map<std::string, std::function<void(Bench*, const Options&)>> tests = {
       {"regs_reset", regs_reset}, {"traffic", traffic}, {"scenario", scenario},     {"hold", hold},
       {"enable", enable},         {"reset", reset_traffic}, {"rate", rate},       {"latency", latency},
+      {"discard_cuts", discard_cuts},
   };
   auto found = tests.find(name);
   if (found == tests.end()) return false;
