@@ -37,7 +37,20 @@ qrd_coverage_check = $(COVERAGE_PYTHON) dv/coverage/coverage_report.py --check-r
   --tests $(QRD_COVERAGE_TESTS) --logs $(BUILD)/qrd-dv/logs/verilator-$(1) --runs $(BUILD)/qrd-dv/coverage/$(1) \
   --model $(BUILD)/qrd-dv/verilator-$(1)/Vnks_qrd_top
 
+# The estimator's data come the same way from the test run of its default
+# list on its Verilator models (dv/dmrs/dmrs.mk), checked through its logs and
+# run again where they are missing or stale. Its report covers
+# rtl/nks_dmrs_*.sv alone, per build and for both together.
+DMRS_COVERAGE_BUILDS := large small
+DMRS_COVERAGE_TESTS := dv/dmrs/tests/tests.list
+DMRS_COVERAGE_RTL := rtl/nks_dmrs_
+DMRS_COVERAGE_POINTS := $(wildcard dv/coverage/nks_dmrs_cover_*.sv)
+dmrs_coverage_check = $(COVERAGE_PYTHON) dv/coverage/coverage_report.py --check-run $(1) \
+  --tests $(DMRS_COVERAGE_TESTS) --logs $(BUILD)/dmrs-dv/logs/verilator-$(1) --runs $(BUILD)/dmrs-dv/coverage/$(1) \
+  --model $(BUILD)/dmrs-dv/verilator-$(1)/Vnks_dmrs_top
+
 .PHONY: coverage coverage-run coverage-report coverage-qrd coverage-qrd-run coverage-qrd-report
+.PHONY: coverage-dmrs coverage-dmrs-run coverage-dmrs-report
 
 coverage:
 	@for program in $(VERILATOR) $(VERILATOR_COVERAGE) $(COVERAGE_PYTHON) g++; do \
@@ -48,6 +61,8 @@ coverage:
 	$(MAKE) -f $(COVERAGE_MAKEFILE) coverage-report || status=1; \
 	$(MAKE) -f $(COVERAGE_MAKEFILE) coverage-qrd-run || status=1; \
 	$(MAKE) -f $(COVERAGE_MAKEFILE) coverage-qrd-report || status=1; \
+	$(MAKE) -f $(COVERAGE_MAKEFILE) coverage-dmrs-run || status=1; \
+	$(MAKE) -f $(COVERAGE_MAKEFILE) coverage-dmrs-report || status=1; \
 	if [ $$status -ne 0 ]; then echo "error: coverage failed" >&2; fi; \
 	exit $$status
 
@@ -60,6 +75,17 @@ coverage-qrd:
 	$(MAKE) -f $(COVERAGE_MAKEFILE) coverage-qrd-run || status=1; \
 	$(MAKE) -f $(COVERAGE_MAKEFILE) coverage-qrd-report || status=1; \
 	if [ $$status -ne 0 ]; then echo "error: coverage of the engine failed" >&2; fi; \
+	exit $$status
+
+# the estimator alone
+coverage-dmrs:
+	@for program in $(VERILATOR) $(VERILATOR_COVERAGE) $(COVERAGE_PYTHON) g++; do \
+	  command -v $$program > /dev/null || { echo "error: $$program is not on PATH" >&2; exit 1; }; \
+	done
+	@status=0; \
+	$(MAKE) -f $(COVERAGE_MAKEFILE) coverage-dmrs-run || status=1; \
+	$(MAKE) -f $(COVERAGE_MAKEFILE) coverage-dmrs-report || status=1; \
+	if [ $$status -ne 0 ]; then echo "error: coverage of the estimator failed" >&2; fi; \
 	exit $$status
 
 coverage-run:
@@ -92,7 +118,7 @@ coverage-report:
 	@status=0; \
 	$(COVERAGE_PYTHON) dv/coverage/coverage_report.py --goal $(COVERAGE_GOAL) \
 	  --exclusions $(COVERAGE_EXCLUSIONS) --missed $(COVERAGE_BUILD)/missed.txt \
-	  --skip $(QRD_COVERAGE_RTL) $(foreach set,$(COVERAGE_SETS),--data $(set)=$(COVERAGE_BUILD)/$(set).dat) \
+	  --skip $(QRD_COVERAGE_RTL) --skip $(DMRS_COVERAGE_RTL) $(foreach set,$(COVERAGE_SETS),--data $(set)=$(COVERAGE_BUILD)/$(set).dat) \
 	  > $(COVERAGE_BUILD)/report.txt 2>&1 || status=$$?; \
 	cat $(COVERAGE_BUILD)/report.txt; \
 	exit $$status
@@ -129,4 +155,39 @@ coverage-qrd-report:
 	  $(foreach build,$(QRD_COVERAGE_BUILDS),--data qrd-$(build)=$(COVERAGE_BUILD)/qrd-$(build).dat) \
 	  > $(COVERAGE_BUILD)/qrd-report.txt 2>&1 || status=$$?; \
 	cat $(COVERAGE_BUILD)/qrd-report.txt; \
+	exit $$status
+
+coverage-dmrs-run:
+	@status=0; \
+	for build in $(DMRS_COVERAGE_BUILDS); do \
+	  if ! $(MAKE) -s -q -f dv/dmrs/dmrs.mk BUILD=$(BUILD) $(BUILD)/dmrs-dv/verilator-$$build/Vnks_dmrs_top \
+	    || ! $(call dmrs_coverage_check,$$build) > /dev/null 2>&1; then \
+	    echo "no passing run of $(DMRS_COVERAGE_TESTS) left the estimator's $$build data, so it runs again"; \
+	    $(MAKE) -f dv/dmrs/dmrs.mk dmrs-test-verilator-$$build BUILD=$(BUILD) DMRS_TESTS=$(DMRS_COVERAGE_TESTS) \
+	      || status=1; \
+	  fi; \
+	done; \
+	exit $$status
+
+coverage-dmrs-report:
+	@mkdir -p $(COVERAGE_BUILD)
+	@for build in $(DMRS_COVERAGE_BUILDS); do \
+	  files=$$($(call dmrs_coverage_check,$$build)) || exit 1; \
+	  [ -n "$$files" ] || { echo "error: no coverage data for the estimator's $$build build" >&2; exit 1; }; \
+	  $(VERILATOR_COVERAGE) --write $(COVERAGE_BUILD)/dmrs-$$build.dat $$files || exit 1; \
+	done
+	$(VERILATOR_COVERAGE) --write $(COVERAGE_BUILD)/dmrs-total.dat \
+	  $(foreach build,$(DMRS_COVERAGE_BUILDS),$(COVERAGE_BUILD)/dmrs-$(build).dat)
+	$(VERILATOR_COVERAGE) --write-info $(COVERAGE_BUILD)/dmrs-total.info $(COVERAGE_BUILD)/dmrs-total.dat
+	rm -rf $(COVERAGE_BUILD)/dmrs-annotated
+	$(VERILATOR_COVERAGE) --annotate $(COVERAGE_BUILD)/dmrs-annotated $(COVERAGE_BUILD)/dmrs-total.dat \
+	  > $(COVERAGE_BUILD)/dmrs-annotate.log
+	@[ -n "$(DMRS_COVERAGE_POINTS)" ] || { echo "error: no cover point files dv/coverage/nks_dmrs_cover_*.sv" >&2; exit 1; }
+	@status=0; \
+	$(COVERAGE_PYTHON) dv/coverage/coverage_report.py --goal $(COVERAGE_GOAL) --per-set \
+	  --exclusions $(COVERAGE_EXCLUSIONS) --rtl $(DMRS_COVERAGE_RTL) --missed $(COVERAGE_BUILD)/dmrs-missed.txt \
+	  $(addprefix --cover-source ,$(DMRS_COVERAGE_POINTS)) \
+	  $(foreach build,$(DMRS_COVERAGE_BUILDS),--data dmrs-$(build)=$(COVERAGE_BUILD)/dmrs-$(build).dat) \
+	  > $(COVERAGE_BUILD)/dmrs-report.txt 2>&1 || status=$$?; \
+	cat $(COVERAGE_BUILD)/dmrs-report.txt; \
 	exit $$status

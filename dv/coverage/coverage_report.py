@@ -51,6 +51,34 @@ def read_data(path):
     return points
 
 
+# Lines may also be named by the RTL text, so that an entry survives edits
+# above it: function:NAME takes that function from its header to endfunction,
+# and text:STRING every line that holds STRING once blanks are removed.
+def source_lines(file, spec, where):
+    kind, _, name = spec.partition(":")
+    if kind not in ("function", "text") or not name:
+        return parse_lines(spec, where)
+    try:
+        text = Path(file).read_text(encoding="utf-8").splitlines()
+    except OSError as error:
+        raise Failure(f"{where}: {error}")
+    lines = set()
+    if kind == "function":
+        header = re.compile(r"^\s*function\b.*\b" + re.escape(name) + r"\s*\(")
+        first = next((number for number, line in enumerate(text, 1) if header.search(line)), None)
+        if first is not None:
+            last = next((number for number, line in enumerate(text, 1)
+                         if number > first and re.match(r"^\s*endfunction\b", line)), None)
+            if last is None:
+                raise Failure(f"{where}: function {name} has no endfunction in {file}")
+            lines.update(range(first, last + 1))
+    else:
+        lines.update(number for number, line in enumerate(text, 1) if name in "".join(line.split()))
+    if not lines:
+        raise Failure(f"{where}: {spec} names no line of {file}")
+    return lines
+
+
 def read_exclusions(path):
     entries = []
     with open(path, encoding="utf-8") as handle:
@@ -64,7 +92,7 @@ def read_exclusions(path):
                 raise Failure(f"{where}: expected FILE LINES KIND REASON")
             if len(words[3].split()) < 3:
                 raise Failure(f"{where}: the reason must be a sentence")
-            lines = None if words[1] == "*" else parse_lines(words[1], where)
+            lines = None if words[1] == "*" else source_lines(words[0], words[1], where)
             entries.append({"file": words[0], "lines": lines, "kind": words[2], "where": where, "used": False})
     return entries
 
