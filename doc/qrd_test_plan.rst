@@ -18,6 +18,17 @@ The top-level tests are listed in ``dv/qrd/tests/tests.list``, one line per
 build, test, seed and options. Both builds run every test under Verilator,
 and a subset also runs under the simulator of record.
 
+Every test ends once its traffic has drained. The harness then compares ERR,
+the counters and ``irq`` with the model and reads STATUS. A context that no
+vector closed stays open and keeps its slot, which is a normal end state, and
+the open contexts are always the youngest ones. With N of them open, STATUS
+must read 0x0010400C with N fewer free slots and with ``busy`` set when N is
+above zero. The harness then sends one vector with TLAST and the tag of each
+open context, oldest first. Each must bind to its own context without a stale
+or unmatched bind, and STATUS must then read 0x0010400C. With
+``+open_at_end=N`` the last N contexts of traffic and reset_traffic get no
+vector, for N from 0 to 8.
+
 Features
 --------
 
@@ -52,6 +63,9 @@ Features
      - bind_churn, traffic with contexts without vectors (``+vpc=0:2``),
        ring assertions
      - bind_oldest, stale_several_closed, unmatched_bind
+   * - Contexts still open at the end of a test, STATUS with allocated slots
+     - traffic and reset_traffic with ``+open_at_end``, up to eight open
+     - eight_open
    * - Allocation in ring order and the limit of eight open slots
      - nine_open, traffic with contexts without vectors under a slow context
        port

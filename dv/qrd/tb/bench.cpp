@@ -583,6 +583,7 @@ void Bench::on_channel(uint64_t data, bool last) {
   if (first != started) check(false, "the model and the bench disagree on where a packet starts");
   if (first) {
     contexts.emplace_back();
+    contexts.back().tag = static_cast<int>(data & 0xFF);
     contexts.back().first_in = cycle_;
   }
   if (done && !contexts.empty()) contexts.back().done_in = cycle_;

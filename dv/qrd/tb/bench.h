@@ -80,6 +80,7 @@ struct Traffic {
 
 // one channel packet since the last reset, in the order of first beats
 struct ContextRecord {
+  int tag = -1;
   long first_in = -1;
   long done_in = -1;
   long first_valid = -1;

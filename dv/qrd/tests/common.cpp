@@ -159,7 +159,62 @@ bool run_traffic(Bench* bench, const Background& background, long limit) {
   return !bench->hung() && bench->cycle() < stop;
 }
 
-void finish(Bench* bench, bool expect_idle) {
+namespace {
+
+// A context that no vector closed stays open and keeps its slot, so STATUS
+// counts it out of the free slots and stays busy. Everything else is free.
+uint32_t status_at_rest(int open) {
+  uint32_t status = (kStatusIdle & ~0xFu) | static_cast<uint32_t>(nks_qrd::kSlots - open);
+  return open > 0 ? status | kStatusBusy : status;
+}
+
+void check_status_at_rest(Bench* bench, const std::string& when) {
+  int open = bench->model.open_slots();
+  uint32_t expected = status_at_rest(open);
+  bool slverr = false;
+  uint32_t status = bench->apb_read(reg::kStatus, &slverr, false);
+  bench->check(status == expected && !slverr, "STATUS reads " + hex32(status) + " " + when + " with " +
+                                                  std::to_string(open) + " contexts open, expected " +
+                                                  hex32(expected));
+}
+
+// The open contexts are the youngest ones, because a vector bound to a slot
+// closes every older open slot. One TLAST vector with each tag, oldest first,
+// must bind to that context with neither a stale nor an unmatched bind.
+void close_open_contexts(Bench* bench) {
+  int open = bench->model.open_slots();
+  if (open == 0) return;
+  bench->check(static_cast<size_t>(open) <= bench->contexts.size(),
+               std::to_string(open) + " contexts open, more than were sent since the reset");
+  if (static_cast<size_t>(open) > bench->contexts.size()) return;
+  size_t first = bench->contexts.size() - open;
+  size_t before = bench->vectors.size();
+  uint32_t err = bench->model.err();
+  for (size_t index = first; index < bench->contexts.size(); ++index) {
+    uint8_t tag = static_cast<uint8_t>(bench->contexts[index].tag);
+    bench->scenario.vectors.push_back(random_vector(tag, true, &bench->rng));
+  }
+  bench->traffic.vector_limit = -1;
+  if (!run_traffic(bench, Background(), 20000)) return;
+
+  for (int index = 0; index < open; ++index) {
+    size_t item = before + index;
+    if (item >= bench->vectors.size()) {
+      bench->check(false, "the vector for open context " + std::to_string(first + index) + " was not accepted");
+      continue;
+    }
+    const nks_qrd::Binding& binding = bench->vectors[item].binding;
+    bench->check(!binding.unmatched && !binding.stale_closed && binding.context == first + index,
+                 "the vector for open context " + std::to_string(first + index) + " did not bind to it alone");
+  }
+  bench->check(bench->model.err() == err, "closing the open contexts changed ERR to " + hex32(bench->model.err()));
+  bench->run(300);
+  check_status_at_rest(bench, "after the open contexts were closed");
+}
+
+}  // namespace
+
+void finish(Bench* bench, bool check_status) {
   if (bench->hung()) return;
   bench->settled = true;
   bench->run(40);
@@ -174,19 +229,19 @@ void finish(Bench* bench, bool expect_idle) {
   bool expected_irq = (model.err() & bench->irq_mask()) != 0;
   bench->check(bench->irq() == expected_irq, "irq " + std::to_string(bench->irq()) + " with ERR " +
                                                  hex32(model.err()) + " and IRQ_MASK " + hex32(bench->irq_mask()));
-  if (expect_idle) {
+  int open = model.open_slots();
+  if (check_status) {
     bench->run(300);
-    bool slverr = false;
-    uint32_t status = bench->apb_read(reg::kStatus, &slverr, false);
-    bench->check(status == kStatusIdle && !slverr, "STATUS reads " + hex32(status) + " with every context closed");
+    check_status_at_rest(bench, "at the end of the traffic");
+    close_open_contexts(bench);
   }
   check_latency(bench, false, false);
   std::printf("ERR %s, %u rank-deficient pivots, %u saturated vectors, %u clamped contexts\n", hex32(model.err()).c_str(),
               model.rank_count(), model.zsat_count(), model.clamp_count());
-  std::printf("%ld cycles, %d vectors accepted, %ld unmatched, %ld resets, order rule 2 checked %ld times, rule 3 "
-              "%ld times (%ld at one edge)\n",
-              bench->cycle(), bench->vectors_accepted(), bench->unmatched_vectors, bench->resets, bench->rule2_checks,
-              bench->rule3_checks, bench->rule3_same_edge);
+  std::printf("%ld cycles, %d vectors accepted, %ld unmatched, %ld resets, %d contexts open at the end, order rule 2 "
+              "checked %ld times, rule 3 %ld times (%ld at one edge)\n",
+              bench->cycle(), bench->vectors_accepted(), bench->unmatched_vectors, bench->resets, open,
+              bench->rule2_checks, bench->rule3_checks, bench->rule3_same_edge);
 }
 
 void check_latency(Bench* bench, bool required_contexts, bool required_vectors) {

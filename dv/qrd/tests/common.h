@@ -58,8 +58,9 @@ Background background_from(const Options& options);
 bool run_traffic(Bench* bench, const Background& background, long limit);
 
 // after the traffic: every output out, ERR, the counters and irq against the
-// model, STATUS idle when every context was closed
-void finish(Bench* bench, bool expect_idle);
+// model, and STATUS at rest with the contexts that no vector closed still
+// open, which are then closed and must bind in order
+void finish(Bench* bench, bool check_status);
 // latency figures measured under their conditions, equal and within the limits
 void check_latency(Bench* bench, bool required_contexts, bool required_vectors);
 // the bench's packet encoding against the model's

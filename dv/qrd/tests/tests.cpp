@@ -52,7 +52,12 @@ void random_traffic(Bench* bench, const Options& options, int default_contexts) 
   int high = 24;
   options.range("vpc", &low, &high);
   int count = static_cast<int>(options.number("contexts", default_contexts));
-  for (int index = 0; index < count; ++index) plan.context(draw(bench, low, high));
+
+  // the last contexts get no vector and stay open, at most eight or the channel port holds
+  int open_at_end = static_cast<int>(options.number("open_at_end", 0));
+  bench->check(open_at_end >= 0 && open_at_end <= nks_qrd::kDetectorSlots && open_at_end <= count,
+               "+open_at_end=" + std::to_string(open_at_end) + " is outside 0 to 8 or above +contexts");
+  for (int index = 0; index < count; ++index) plan.context(index < count - open_at_end ? draw(bench, low, high) : 0);
   check_encoding(bench);
 }
 
