@@ -600,6 +600,11 @@ module nks_qrd_form
   assert property (@(posedge clk) !rst_n |-> !cbeat_valid_o && !q_wr_en_o && !info_valid_o
       && !obeat_valid_o);
 
+  source_read_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) running_q && in_phase(
+      phase_q, OPERAND_FIRST, DET_R_BEATS
+  ) |-> (32'(operand_beat) + 1) * LANES <= SOURCES);
+
   if (LOAD_LAST >= WINDOW) begin : g_window_check
     $error("the packet must be formed within one admission window");
   end

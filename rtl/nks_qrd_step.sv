@@ -632,6 +632,14 @@ module nks_qrd_step
   assert property (pivot_mode_c_q == PIVOT_DIAG |-> q_re >= 0 && q_re < (1 << (RW - 1)));
   a_q_range :
   assert property (pivot_mode_c_q == PIVOT_Q |-> q_re == PIVOT_RND_W'(q_value.re) && q_im == PIVOT_RND_W'(q_value.im));
+
+  logic lane_read;
+  logic pivot_read;
+  assign lane_read  = dot_issue || mode_b_q == LANE_UPDATE;
+  assign pivot_read = dot_issue || q_issue;
+
+  a_row_range :
+  assert property ((!lane_read || int'(lane_row) < ROWS) && (!pivot_read || int'(pivot_row) < ROWS));
 `endif
 
 endmodule

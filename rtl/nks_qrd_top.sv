@@ -320,6 +320,9 @@ module nks_qrd_top
   assert property (@(posedge clk) disable iff (!rst_n)
     q_wr_en && q_rd_en |-> q_wr_addr != q_rd_addr);
 
+  q_read_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) q_rd_en |-> 32'(q_rd_addr) < Q_DEPTH);
+
   // a context in the loader or a step always holds its ring slot
   context_held_with_slot :
   assert property (@(posedge clk) disable iff (!rst_n) load_busy || |step_busy |-> ring_busy);
