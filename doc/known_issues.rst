@@ -62,20 +62,24 @@ Checks run in part
        waived (``dv/mutants/waivers.tsv``) because their lines cannot reach a
        port, and no equivalence proof has been run for them. Two engine rows
        (M51, M61) are proved equivalent (``dv/mutants/equivalent.tsv``).
-   * - Engine mutants M58 and M65 survive
-     - M58 drops the former's own zeroing of unused Q entries, which the
-       steps already leave at zero, and M65 drops the loader's term of STATUS
-       ``busy``, which the ring's term already covers while the loader holds
-       a context. Both pass every engine test on both builds and are believed
-       equivalent. Two attempts at a proof gave no full answer: a
-       property-directed proof on the whole small engine ran out of 15 and 30
-       minutes, and a proof unit by unit proved the former's part and step 1
-       of the small build, while the loader's part ran out of 600 s and step
-       0 did not close by induction. The invariants that make both rows
-       equivalent are now concurrent assertions in the loader, the former and
-       the top, checked in every engine and chain test. No waiver is left in
-       the table, so ``make mutants-full`` fails on these two rows. They are
-       not in the CI subset.
+   * - Proofs of engine mutants M58 and M65
+     - Both rows are proved equivalent (``dv/mutants/equivalent.tsv``), each
+       under an invariant that the RTL asserts and simulation checks but no
+       proof covers. M58 drops the former's own zeroing of unused Q entries.
+       eqy proves the former equal to the unchanged one in the small build,
+       with the record filtered to the invariant that the steps leave those
+       entries at zero (``q_row_zero_off_context`` and
+       ``q_entry_zero_off_antenna`` in the former). The large build is not
+       compared. M65 keeps the loader and step terms of STATUS busy only when
+       both are set. SymbiYosys proves busy equal to the unchanged one in both
+       builds, assuming that the ring is busy while the loader or a step is
+       (``context_held_with_slot`` in the top). The comparison stops in reset,
+       where pready is low and STATUS cannot be read. The assertions run in
+       every engine and chain test. Earlier attempts to prove the invariants
+       gave no full answer: a property-directed proof on the whole small
+       engine ran out of 15 and 30 minutes, and a proof unit by unit proved
+       the former's part and step 1 of the small build, while the loader's
+       part ran out of 600 s and step 0 did not close by induction.
    * - Merge order proof depth
      - CI proves the merge order to depth 16 and ``make full`` to depth 20.
        The depth-20 run took about 300 s of its 600 s limit on a loaded
@@ -214,11 +218,15 @@ tests, and weaknesses found by the model, the reviews or reasoning.
        their vectors is held at the channel port.
    * - Elaboration warnings
      - The elaboration check warns that four reads can pass the end of their
-       arrays: the seed table in the inverse square root, a table in the
-       former, one in the step, and the 24-entry Q store of the small build.
-       No index can reach past the end (the seed index is always 0 to 47),
-       and the RAM wrapper asserts its read addresses in simulation, but the
-       other three have no such assertion.
+       arrays: the seed table in the inverse square root, the entry source
+       table in the former, the row reads of the step, and the 24-entry Q
+       store of the small build. The schedules never give such an index, and
+       each read is asserted in simulation while it is used. The inverse
+       square root checks the seed index through its mantissa range, the
+       former and the step check their own index, and the top checks the Q
+       store read address, as the RAM wrapper does. None of these assertions
+       fired in the engine's and the chain's tests on either build or
+       simulator.
    * - Register corner cases
      - A fault meeting a write-one-to-clear of the same ERR bit in one cycle,
        and a counter clear meeting an event, cannot be placed from the ports
@@ -230,10 +238,6 @@ tests, and weaknesses found by the model, the reviews or reasoning.
        buffer. ``next_slot_busy`` is reached in the small build only: in the
        large build the credits and the eight-open limit keep allocation from
        reaching a busy slot in the tests, which was reasoned, not proved.
-   * - Contexts without vectors at the end of a test
-     - The engine's harness expects the block to be idle at the end of a
-       test, so a test whose last context draws no vector fails that check.
-       The list uses seeds where this does not happen.
    * - Formal sizes
      - The ring is proved at six slots with an open limit of four, and the
        outputs at three slots with three-beat packets. At the package sizes
