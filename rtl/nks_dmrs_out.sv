@@ -597,6 +597,24 @@ module nks_dmrs_out
       rep_beat && rep_last
   ));
 
+  // every token of a job carries the job's layers
+  logic layers_open_q;
+  logic [LAYERS_W-1:0] layers_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      layers_open_q <= 1'b0;
+      layers_seen_q <= '0;
+    end else if (done_valid_i) begin
+      layers_open_q <= !done_i.job_last;
+      layers_seen_q <= done_i.layers;
+    end
+  end
+
+  job_layers_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    done_valid_i && layers_open_q |-> done_i.layers == layers_seen_q);
+
 `endif
 
 endmodule
