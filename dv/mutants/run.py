@@ -18,8 +18,10 @@ sys.path.insert(0, HERE)
 from draw import read_table  # noqa: E402
 
 COPIED = ['Makefile', 'rtl', 'dv', 'formal', 'tools', 'include', 'syn']
-FILE_LISTS = ['rtl/nks_large.f', 'rtl/nks_small.f', 'rtl/nks_qrd_large.f', 'rtl/nks_qrd_small.f']
+FILE_LISTS = ['rtl/nks_large.f', 'rtl/nks_small.f', 'rtl/nks_qrd_large.f', 'rtl/nks_qrd_small.f',
+              'rtl/nks_dmrs_large.f', 'rtl/nks_dmrs_small.f']
 CLOSING = re.compile(r'(\d+) passed, (\d+) failed\b')
+CHECKS = re.compile(r'(\d+) checks, (\d+) errors\b')
 RUNNER_FAILED = re.compile(r'^\S+ \S+ FAILED (.*)$', re.MULTILINE)
 ASSERTION = re.compile(r'^.*Assertion failed in (\S+)', re.MULTILINE)
 MAKE_VARIABLES = ('MAKEFLAGS', 'MFLAGS', 'MAKELEVEL', 'MAKEOVERRIDES')
@@ -174,6 +176,7 @@ def run_test(folder, row, args):
     """Outcome of the row's test in a copy: killed, survived, time-out or build error."""
     log = os.path.join(folder, 'test.log')
     command, shell = test_command(row, args.command)
+    started = time.time()
     status, timed_out = run(command, log, folder, limit=args.timeout, shell=shell)
     with open(log, errors='replace') as text:
         output = text.read()
@@ -196,12 +199,30 @@ def run_test(folder, row, args):
         return 'build error', 'no failed test reported a failed check: ' + failures[0][:80]
     if closing:
         return 'killed', closing[-1].group(0).strip()
+    checks = [match for match in CHECKS.finditer(output) if int(match.group(2))]
+    if checks:
+        return 'killed', checks[0].group(0).strip()
 
-    # a unit testbench that stops at a failed design assertion prints no closing line
-    assertion = ASSERTION.search(output)
+    # a unit testbench that stops at a failed design assertion prints no closing line,
+    # and some keep the output of each run in a log of their own under the build folder
+    assertion = ASSERTION.search(output) or run_assertion(folder, started)
     if assertion:
         return 'killed', 'assertion failed in ' + assertion.group(1)[:80]
     return 'build error', 'test ended without a failed check: ' + last_line(log)
+
+
+def run_assertion(folder, started):
+    """First failed design assertion in a log written under the copy's build folder during the test."""
+    for base, _, names in os.walk(os.path.join(folder, 'build')):
+        for name in sorted(names):
+            path = os.path.join(base, name)
+            if not name.endswith('.log') or os.path.getmtime(path) < started:
+                continue
+            with open(path, errors='replace') as text:
+                assertion = ASSERTION.search(text.read())
+            if assertion:
+                return assertion
+    return None
 
 
 def baseline(test, index, args):
@@ -348,7 +369,8 @@ def main():
 
     # compile and test jobs of each mutant share the cores, and the copies share one cache
     share = str(max(1, cores // args.jobs))
-    jobs = ('DV_JOBS', 'DV_TEST_JOBS', 'QRD_JOBS', 'QRD_TEST_JOBS', 'STEP_JOBS', 'QRD_RSQRT_JOBS')
+    jobs = ('DV_JOBS', 'DV_TEST_JOBS', 'QRD_JOBS', 'QRD_TEST_JOBS', 'STEP_JOBS', 'QRD_RSQRT_JOBS',
+            'DMRS_JOBS', 'DMRS_TEST_JOBS', 'DMRS_SEQ_BUILD_JOBS')
     for name in jobs:
         os.environ.setdefault(name, share)
     if args.cache:
