@@ -52,18 +52,26 @@ Checks run in part
    * - Item
      - State
    * - Mutants
-     - CI runs the 23 rows of ``dv/mutants/ci_rows.txt``: a control and a
+     - CI runs the 31 rows of ``dv/mutants/ci_rows.txt``: a control and a
        data row of each detector unit where the unit has both, and one row of
-       each engine unit and of expand, to keep CI within its time on two
-       cores. ``make mutants-full`` runs all 47. Top-level rows run against
-       reduced small-build test lists (``dv/mutants/top_tests.list`` and
-       ``dv/mutants/qrd_top_tests.list``), so a fault that only the large
+       each engine and estimator unit and of expand, to keep CI within its
+       time on two cores. ``make mutants-full`` runs every row of the 63.
+       Top-level rows run against reduced small-build test lists
+       (``dv/mutants/top_tests.list``, ``dv/mutants/qrd_top_tests.list`` and
+       ``dv/mutants/dmrs_top_tests.list``), so a fault that only the large
        build or another test shows is not caught there. Two detector rows are
        waived (``dv/mutants/waivers.tsv``) because their lines cannot reach a
-       port, and no equivalence proof has been run for them. Two engine rows
-       (M51, M61) are proved equivalent (``dv/mutants/equivalent.tsv``).
-   * - Proofs of engine mutants M58 and M65
-     - Both rows are proved equivalent (``dv/mutants/equivalent.tsv``), each
+       port, and no equivalence proof has been run for them. Six rows are
+       proved equivalent (``dv/mutants/equivalent.tsv``): M51, M61 and M69
+       without assumptions, and M58, M65 and M81 under invariants that the
+       RTL asserts (below).
+   * - Proofs of mutants M58, M65 and M81
+     - M81 drops the output unit's OR of a job's earlier layers into its
+       report. SymbiYosys proves the report layers equal in both builds,
+       assuming that every token of a job brings the same layers
+       (``job_layers_held`` in the output unit), which holds because a job's
+       tokens come from one queue record. M58 and M65 are engine rows. Both
+       rows are proved equivalent (``dv/mutants/equivalent.tsv``), each
        under an invariant that the RTL asserts and simulation checks but no
        proof covers. M58 drops the former's own zeroing of unused Q entries.
        eqy proves the former equal to the unchanged one in the small build,
