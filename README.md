@@ -174,10 +174,10 @@ behind each step, and their versions, are listed in
 | `lint` | Verilator `-Wall` and slang on both builds of each block (detector, engine, estimator) | all | all |
 | `elab` | the synthesis tool's lint with latch, loop and driver checks, both builds of each block | all | all |
 | `test` | the detector's model self-test, merge unit testbench, top-level tests of both builds under Verilator and the simulator of record and short performance runs; the engine's model self-test, inverse square root and step testbenches and top-level tests of both builds under both simulators; the chain of the engine feeding the detector, both builds; the estimator's model selftest, sequence unit testbench and top-level tests of both builds under both simulators | all | all |
-| `coverage` | line and branch coverage of each block's RTL (at least 90 %) and every cover point of each test plan | all | all |
+| `coverage` | line and branch coverage of each block's RTL (at least 90 %) and every cover point of each test plan (detector, engine, estimator) | all | all |
 | `formal` | SymbiYosys proofs of ordering, ownership, credits and progress in both blocks | all, the merge order to depth 16 | all, the merge order to depth 20 (`formal-full`) |
 | `formal-sim` | the same properties as concurrent assertions, in chosen tests of each block under both simulators | all | all |
-| `mutants` | drawn one-line RTL faults of `dv/mutants/mutants.tsv`, each applied to a copy | the rows of `dv/mutants/ci_rows.txt`, a control and a data row of each detector unit and one row of each engine unit and of expand | every row (`mutants-full`) |
+| `mutants` | drawn one-line RTL faults of `dv/mutants/mutants.tsv`, each applied to a copy | the rows of `dv/mutants/ci_rows.txt`, a control and a data row of each detector unit and one row of each engine and estimator unit and of expand | every row (`mutants-full`) |
 
 The Verilator model of each build carries the coverage counters, the cover
 points and the bound properties, so one model serves `test`, `coverage` and
@@ -188,7 +188,7 @@ recompiles only the files that its change touches.
 | Run | Result | Date |
 |---|---|---|
 | `make formal-full`, the proofs of `make full` beyond CI | passed: every proof of both blocks, the merge order to depth 20 in 120 s | 2026-12-21 |
-| `make mutants-full`, every row of the table | fails on two engine rows: of the 17 rows drawn for this release, 13 killed, 2 proved equivalent and M58 and M65 surviving (see the known issues); the 30 earlier rows were last run in full for release 1.0 (28 killed, 2 waived) | 2026-12-21 |
+| `make mutants-full`, every row of the table | not run in full since the estimator's rows were added; the 16 estimator rows were run one by one (14 killed, M69 and M81 proved equivalent), M58 and M65 were proved equivalent, the other 15 engine rows were last run in full for release 1.1 (13 killed, 2 proved) and the 30 detector rows for release 1.0 (28 killed, 2 waived) | 2026-12-21 |
 | `.ci/run` on 2 cores (`taskset -c 0,1`, empty HOME, a clean clone) | passed in 45.2 minutes (2,713 s), with layout, equivalence and proof runs busy on the remaining six cores | 2026-12-21 |
 | `.ci/run` on 8 cores, empty HOME, a clean clone | passed in 16.3 minutes (977 s), with no other run on the machine | 2026-12-21 |
 
