@@ -172,12 +172,23 @@ module nks_dmrs_out
     else square_valid_q <= h_beat;
   end
 
+  // Each part is widened into a signed variable before the square, because one simulator
+  // build squared a cast part-select as unsigned.
+  logic signed [OUT_W-1:0] part_value[PARTS];
+  logic signed [PART_SQUARE_W-1:0] part_wide[PARTS];
+
+  always_comb begin
+    for (int part = 0; part < PARTS; part++) begin
+      part_value[part] = beat_q.data[part*OUT_W+:OUT_W];
+      part_wide[part]  = {{(PART_SQUARE_W - OUT_W) {part_value[part][OUT_W-1]}}, part_value[part]};
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (h_beat) begin
       square_layer_q <= LAYER_W'(h_index >> PAIR_SHIFT);
       for (int part = 0; part < PARTS; part++) begin
-        square_q[part] <= PART_SQUARE_W'(signed'(beat_q.data[part*OUT_W+:OUT_W])
-            * signed'(beat_q.data[part*OUT_W+:OUT_W]));
+        square_q[part] <= part_wide[part] * part_wide[part];
       end
     end
   end
