@@ -29,7 +29,7 @@ QRD_MAKEFILES := dv/qrd/qrd.mk dv/qrd/model/model.mk dv/qrd/step/step.mk dv/chai
 # the channel and noise estimator
 DMRS_TOP := nks_dmrs_top
 DMRS_BUILDS := large small
-DMRS_MAKEFILES := dv/dmrs/dmrs.mk dv/dmrs/model/model.mk dv/dmrs/seq/seq.mk
+DMRS_MAKEFILES := dv/dmrs/dmrs.mk dv/dmrs/model/model.mk dv/dmrs/seq/seq.mk dv/dmrs/chain/chain.mk
 
 # the merge testbench adds its own targets
 -include $(MERGE_MAKEFILE)
@@ -55,12 +55,12 @@ need = for program in $(1); do \
 	done
 
 .PHONY: ci full ci-files lint elab test test-files qrd-test clean $(LINT_TARGETS) $(ELAB_TARGETS)
-.PHONY: $(QRD_LINT_TARGETS) $(QRD_ELAB_TARGETS) $(DMRS_LINT_TARGETS) $(DMRS_ELAB_TARGETS) dmrs-test
+.PHONY: $(QRD_LINT_TARGETS) $(QRD_ELAB_TARGETS) $(DMRS_LINT_TARGETS) $(DMRS_ELAB_TARGETS) dmrs-test dmrs-chain-full
 
 # CI runs a fixed part of the mutant table and the merge order proof to a
 # shorter depth, and full runs every row and every proof to its own depth
 ci: lint elab test coverage formal formal-sim mutants
-full: lint elab test coverage formal-full formal-sim mutants-full
+full: lint elab test dmrs-chain-full coverage formal-full formal-sim mutants-full
 
 # every fragment must be present, or the targets it adds cannot run
 CI_FRAGMENTS := dv/coverage/coverage.mk formal/formal.mk dv/mutants/mutants.mk dv/perf/perf.mk
@@ -130,11 +130,18 @@ test: test-files
 	$(MAKE) qrd-test BUILD=$(BUILD)
 	$(MAKE) dmrs-test BUILD=$(BUILD)
 
-# the estimator's model selftest, sequence unit testbench and top-level tests
+# the estimator's model selftest, sequence unit testbench, top-level tests and its chain with the
+# engine and the detector
 dmrs-test: test-files
 	$(MAKE) -f dv/dmrs/model/model.mk dmrs-model-test BUILD=$(BUILD)
 	$(MAKE) -f dv/dmrs/seq/seq.mk dmrs-seq-test BUILD=$(BUILD)
 	$(MAKE) -f dv/dmrs/dmrs.mk dmrs-test BUILD=$(BUILD)
+	$(MAKE) -f dv/dmrs/chain/chain.mk dmrs-chain-test-verilator-small dmrs-chain-test-simulator-small \
+	  dmrs-chain-test-simulator-large BUILD=$(BUILD)
+
+# the large build of the estimator's chain under Verilator, whose model takes long to build
+dmrs-chain-full: test-files
+	$(MAKE) -f dv/dmrs/chain/chain.mk dmrs-chain-test-verilator-large BUILD=$(BUILD)
 
 # the engine's model selftest, unit testbenches and top-level tests
 qrd-test: test-files
