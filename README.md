@@ -173,7 +173,7 @@ behind each step, and their versions, are listed in
 |---|---|---|---|
 | `lint` | Verilator `-Wall` and slang on both builds of each block (detector, engine, estimator) | all | all |
 | `elab` | the synthesis tool's lint with latch, loop and driver checks, both builds of each block | all | all |
-| `test` | the detector's model self-test, merge unit testbench, top-level tests of both builds under Verilator and the simulator of record and short performance runs; the engine's model self-test, inverse square root and step testbenches and top-level tests of both builds under both simulators; the chain of the engine feeding the detector, both builds; the estimator's model selftest, sequence unit testbench and top-level tests of both builds under both simulators | all | all |
+| `test` | the detector's model self-test, merge unit testbench, top-level tests of both builds under Verilator and the simulator of record and short performance runs; the engine's model self-test, inverse square root and step testbenches and top-level tests of both builds under both simulators; the chain of the engine feeding the detector, both builds; the estimator's model selftest, sequence unit testbench and top-level tests of both builds under both simulators; the chain of the estimator feeding the engine and the detector | the chain's small build under both simulators and its large build under the simulator of record | all, and the chain's large build under Verilator (`dmrs-chain-full`) |
 | `coverage` | line and branch coverage of each block's RTL (at least 90 %) and every cover point of each test plan (detector, engine, estimator) | all | all |
 | `formal` | SymbiYosys proofs of ordering, ownership, credits and progress in both blocks | all, the merge order to depth 16 | all, the merge order to depth 20 (`formal-full`) |
 | `formal-sim` | the same properties as concurrent assertions, in chosen tests of each block under both simulators | all | all |
@@ -335,7 +335,8 @@ switching activity:
 | Reports owed with the report port held | no report lost | at most 8 owed, admission resumes | `make test` (estimator `hold` tests) |
 | Model against the bit-serial Gold generator | equal | 430 runs, both types, start blocks 0, 274, 2199, 2464 to 2473 and random | `make test` (`dmrs-model-test`) |
 | Sequence unit against its testbench's bit-serial generator | equal | about 285,000 chunk checks over two seeds per build | `make test` (`dmrs-seq-test`) |
-| Top-level tests against the model | every channel and report beat equal | 78 lines per build under Verilator and 12 under the simulator of record, all passing | `make test` (`dmrs-test`) |
+| Top-level tests against the model | every channel and report beat equal | 81 lines per build under Verilator and 12 under the simulator of record, all passing | `make test` (`dmrs-test`) |
+| Chain rate, estimator feeding the engine and the detector, one data symbol of 12 vectors a block | 4.000 cycles a vector | 4.000 over 2,303 vectors (large), 2,327 (small), single symbol; 4.000 with double symbol | `make test` and `make full` (estimator chain `rate` tests) |
 | H NMSE against the double-precision model, 0 to 30 dB, both types and durations, smoothing on and off, 4 x 8 and 2 x 4 | at most -40 dB | worst -66.2 dB (4 x 8, smoothing on, 0 dB) | `make perf-dmrs` |
 | N0 NMSE against the double-precision model, same conditions | at most -30 dB | worst -100.4 dB | `make perf-dmrs` |
 | Mean N0 on channels constant over each block, 0 to 30 dB | within 0.2 dB of the true N0 | -0.006 to +0.005 dB | `make perf-dmrs` |
