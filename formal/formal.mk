@@ -12,18 +12,26 @@ FORMAL_SIM_BUILDS := small large
 FORMAL_BIND := formal/nks_props_bind.sv
 
 # one job per proof, named unit-task, the longest first
-FORMAL_JOBS := nks_merge-order nks_qrd_out-order nks_qrd_order-rules nks_out-order nks_qrd_ring-bind \
-  nks_qrd_ring-owner nks_qrd_order-cover nks_qrd_ring-cover nks_out-hold nks_admit-slots nks_admit-flow \
+FORMAL_JOBS := nks_merge-order nks_dmrs_despread-order nks_qrd_out-order nks_dmrs_out-order nks_qrd_order-rules \
+  nks_out-order nks_qrd_ring-bind nks_qrd_ring-owner nks_dmrs_despread-cover nks_dmrs_out-progress \
+  nks_dmrs_despread-pairing nks_dmrs_out-reports nks_dmrs_out-cover nks_dmrs_despread-progress \
+  nks_qrd_order-cover nks_qrd_ring-cover nks_out-hold nks_admit-slots nks_admit-flow \
   nks_admit-cover nks_ctx nks_merge-banks nks_merge-cover nks_qrd_out-hold
 
 .PHONY: formal formal-sim formal-faults $(addprefix formal-,$(FORMAL_JOBS))
 .PHONY: $(addprefix formal-sim-,$(FORMAL_SIM_BUILDS)) $(addprefix formal-sim-qrd-,$(FORMAL_SIM_BUILDS))
+.PHONY: $(addprefix formal-sim-dmrs-,$(FORMAL_SIM_BUILDS))
 
 FORMAL_PARALLEL ?= $(shell nproc 2> /dev/null || echo 1)
 
-# CI proves the merge order to a shorter depth than its file states, and
-# formal-full proves every job to the depth of its own file
+# CI proves the merge order and the estimator's despread tasks to shorter
+# depths than their files state, and formal-full proves every job to the depth
+# of its own file
 FORMAL_DEPTH_nks_merge-order ?= 16
+FORMAL_DEPTH_nks_dmrs_despread-order ?= 29
+FORMAL_DEPTH_nks_dmrs_despread-progress ?= 30
+FORMAL_DEPTH_nks_dmrs_despread-pairing ?= 28
+FORMAL_DEPTH_nks_dmrs_despread-cover ?= 30
 FORMAL_FILE_DEPTHS := $(foreach job,$(FORMAL_JOBS),FORMAL_DEPTH_$(job)=)
 
 formal_unit = $(word 1,$(subst -, ,$(1)))
@@ -66,7 +74,8 @@ $(addprefix formal-,$(FORMAL_JOBS)): formal-%:
 # simulators.
 FORMAL_SIM_DV := $(BUILD)/dv
 
-formal-sim: $(addprefix formal-sim-,$(FORMAL_SIM_BUILDS)) $(addprefix formal-sim-qrd-,$(FORMAL_SIM_BUILDS))
+formal-sim: $(addprefix formal-sim-,$(FORMAL_SIM_BUILDS)) $(addprefix formal-sim-qrd-,$(FORMAL_SIM_BUILDS)) \
+  $(addprefix formal-sim-dmrs-,$(FORMAL_SIM_BUILDS))
 
 $(addprefix formal-sim-,$(FORMAL_SIM_BUILDS)): formal-sim-%: $(FORMAL_BIND) formal/sim_tests.list
 	@grep -q '$(FORMAL_BIND)' dv/dv.mk || { echo "error: dv/dv.mk does not bind $(FORMAL_BIND)" >&2; exit 1; }
@@ -117,6 +126,34 @@ $(addprefix formal-sim-qrd-,$(FORMAL_SIM_BUILDS)): formal-sim-qrd-%: $(QRD_PROPE
 	@for simulator in $(QRD_FORMAL_SIM_SIMULATORS); do \
 	  dv/tests/run_tests.sh $(QRD_FORMAL_SIM_DV)/$$simulator-$*/Vnks_qrd_top $* $$simulator $(QRD_FORMAL_SIM_LIST) \
 	    $(BUILD)/qrd-cases $(FORMAL_SIM_BUILD)/logs/qrd-$$simulator-$* $(FORMAL_SIM_TIMEOUT) || exit 1; \
+	done
+
+# dv/dmrs/dmrs.mk adds the estimator's bind file to both of its models whenever the file
+# exists. The chosen tests run on those models under both simulators, and a model built
+# without the bind file is built again, as for the engine.
+DMRS_PROPERTY_BIND := formal/nks_dmrs_props_bind.sv
+DMRS_FORMAL_SIM_TESTS := formal/dmrs_sim_tests.list
+DMRS_FORMAL_SIM_DV := $(BUILD)/dmrs-dv
+DMRS_FORMAL_SIM_SIMULATORS := verilator simulator
+
+$(addprefix formal-sim-dmrs-,$(FORMAL_SIM_BUILDS)): formal-sim-dmrs-%: $(DMRS_PROPERTY_BIND) $(DMRS_FORMAL_SIM_TESTS)
+	@grep -q 'formal/nks_dmrs_props_bind.sv' dv/dmrs/dmrs.mk \
+	  || { echo "error: dv/dmrs/dmrs.mk does not bind $(DMRS_PROPERTY_BIND)" >&2; exit 1; }
+	@for simulator in $(DMRS_FORMAL_SIM_SIMULATORS); do \
+	  folder=$(DMRS_FORMAL_SIM_DV)/$$simulator-$*; \
+	  if [ -e $$folder/Vnks_dmrs_top ] && ! grep -qs '$(DMRS_PROPERTY_BIND)' $$folder/Vnks_dmrs_top__verFiles.dat; then \
+	    rm -f $$folder/Vnks_dmrs_top; \
+	  fi; \
+	done
+	$(MAKE) -f dv/dmrs/dmrs.mk \
+	  $(foreach simulator,$(DMRS_FORMAL_SIM_SIMULATORS),$(DMRS_FORMAL_SIM_DV)/$(simulator)-$*/Vnks_dmrs_top) BUILD=$(BUILD)
+	@for simulator in $(DMRS_FORMAL_SIM_SIMULATORS); do \
+	  grep -qs '$(DMRS_PROPERTY_BIND)' $(DMRS_FORMAL_SIM_DV)/$$simulator-$*/Vnks_dmrs_top__verFiles.dat \
+	    || { echo "error: the $$simulator model of the $* build lacks $(DMRS_PROPERTY_BIND)" >&2; exit 1; }; \
+	done
+	@for simulator in $(DMRS_FORMAL_SIM_SIMULATORS); do \
+	  dv/tests/run_tests.sh $(DMRS_FORMAL_SIM_DV)/$$simulator-$*/Vnks_dmrs_top $* $$simulator $(DMRS_FORMAL_SIM_TESTS) \
+	    $(DMRS_FORMAL_SIM_DV) $(FORMAL_SIM_BUILD)/logs/dmrs-$$simulator-$* $(FORMAL_SIM_TIMEOUT) || exit 1; \
 	done
 
 # each planted fault must end in a counterexample
