@@ -477,7 +477,7 @@ to an unmapped address, or a write to a read-only register, responds with
    * - 0x000
      - ID
      - RO
-     - 0x4E4B0101
+     - 0x4E4B0102
      - 31:16 block identifier (0x4E4B), 15:8 major version, 7:0 minor version
    * - 0x004
      - BUILD
@@ -522,7 +522,7 @@ bits read as zero. A write to a read-only register responds with
 ``pslverr`` whatever its strobes. STATUS ``busy`` is set
 while any vector is buffered, in flight or waiting in the output buffer, and
 until the credit of the last accepted beat has returned. This release is
-version 1.1, which adds the preprocessing engine beside the detector and
+version 1.2, which adds the channel and noise estimator beside the engine and
 changes no field or behaviour of the detector. The minor version changes with
 compatible additions, and the major version with any change to an existing
 field or behaviour.

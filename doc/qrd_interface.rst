@@ -598,7 +598,7 @@ changes nothing. Writes honour ``pstrb`` per byte. Reserved bits read as zero.
    * - 0x000
      - ID
      - RO
-     - 0x4E510101
+     - 0x4E510102
      - 31:16 block identifier (0x4E51), 15:8 major version, 7:0 minor version
    * - 0x004
      - BUILD

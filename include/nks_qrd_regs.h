@@ -24,7 +24,7 @@
 #define NKS_QRD_ID_MINOR(v)      ((v) & 0xFFu)
 #define NKS_QRD_ID_BLOCK_VALUE   0x4E51u
 #define NKS_QRD_VERSION_MAJOR    1u
-#define NKS_QRD_VERSION_MINOR    1u
+#define NKS_QRD_VERSION_MINOR    2u
 #define NKS_QRD_VERSION(major, minor) \
   ((((uint32_t)(major) & 0xFFu) << 8) | ((uint32_t)(minor) & 0xFFu))
 #define NKS_QRD_ID_VALUE \

@@ -22,7 +22,7 @@
 #define NKS_ID_MINOR(v)      ((v) & 0xFFu)
 #define NKS_ID_BLOCK_VALUE   0x4E4Bu
 #define NKS_VERSION_MAJOR    1u
-#define NKS_VERSION_MINOR    1u
+#define NKS_VERSION_MINOR    2u
 #define NKS_VERSION(major, minor) ((((uint32_t)(major) & 0xFFu) << 8) | ((uint32_t)(minor) & 0xFFu))
 #define NKS_ID_VALUE \
   (((uint32_t)NKS_ID_BLOCK_VALUE << 16) | NKS_VERSION(NKS_VERSION_MAJOR, NKS_VERSION_MINOR))

@@ -119,7 +119,7 @@ package nks_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_ALPHA_HI = 12'h024;
   localparam logic [15:0] ID_BLOCK = 16'h4E4B;
   localparam logic [7:0] VERSION_MAJOR = 8'd1;
-  localparam logic [7:0] VERSION_MINOR = 8'd1;
+  localparam logic [7:0] VERSION_MINOR = 8'd2;
   localparam logic [31:0] ID_VALUE = {ID_BLOCK, VERSION_MAJOR, VERSION_MINOR};
 
   // error status bits

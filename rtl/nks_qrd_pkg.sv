@@ -158,7 +158,7 @@ package nks_qrd_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_CLAMP_COUNT = 12'h028;
   localparam logic [15:0] ID_BLOCK = 16'h4E51;
   localparam logic [7:0] VERSION_MAJOR = 8'd1;
-  localparam logic [7:0] VERSION_MINOR = 8'd1;
+  localparam logic [7:0] VERSION_MINOR = 8'd2;
   localparam logic [31:0] ID_VALUE = {ID_BLOCK, VERSION_MAJOR, VERSION_MINOR};
   localparam int CTRL_ENABLE_BIT = 0;
   localparam int CTRL_CLEAR_BIT = 1;

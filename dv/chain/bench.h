@@ -32,7 +32,7 @@ constexpr uint32_t kAlphaLo = 0x020;
 constexpr uint32_t kAlphaHi = 0x024;
 }  // namespace reg
 
-constexpr uint32_t kEngineId = 0x4E510101;
+constexpr uint32_t kEngineId = 0x4E510102;
 
 class Options {
  public:

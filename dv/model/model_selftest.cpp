@@ -779,7 +779,7 @@ void test_registers() {
   for (const Build& build : {Build::large(), Build::small()}) {
     Model model(build);
     bool error = true;
-    check_equal(model.apb_read(0x000, &error), 0x4E4B0101u, "ID");
+    check_equal(model.apb_read(0x000, &error), 0x4E4B0102u, "ID");
     check(!error, "ID read has no error");
     check_equal(model.apb_read(0x004, &error), build.build_register(), "BUILD");
     check_equal(model.apb_read(0x008, &error), 0x1u, "CTRL reset");
@@ -788,7 +788,7 @@ void test_registers() {
     check_equal(model.apb_read(0x014, &error), 0x0u, "IRQ_MASK reset");
     check_equal(model.apb_read(0x020, &error), 0x535A6066u, "ALPHA_LO reset");
     check_equal(model.apb_read(0x024, &error), 0x4040464Du, "ALPHA_HI reset");
-    check_equal(model.apb_read(0x003, &error), 0x4E4B0101u, "address bits 1:0 ignored");
+    check_equal(model.apb_read(0x003, &error), 0x4E4B0102u, "address bits 1:0 ignored");
 
     for (uint32_t address : {0x018u, 0x01Cu, 0x028u, 0x100u, 0xFFCu}) {
       uint32_t data = model.apb_read(address, &error);

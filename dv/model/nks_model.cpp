@@ -9,7 +9,7 @@ namespace nks {
 
 namespace {
 
-constexpr uint32_t kId = 0x4E4B0101;
+constexpr uint32_t kId = 0x4E4B0102;
 constexpr uint32_t kAlphaLoReset = 0x535A6066;
 constexpr uint32_t kAlphaHiReset = 0x4040464D;
 

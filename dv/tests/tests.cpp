@@ -13,7 +13,7 @@ namespace nks_tb {
 
 namespace {
 
-constexpr uint32_t kIdValue = 0x4E4B0101;
+constexpr uint32_t kIdValue = 0x4E4B0102;
 constexpr uint32_t kStatusIdle = 0x00004008;
 constexpr uint32_t kAlphaLoReset = 0x535A6066;
 constexpr uint32_t kAlphaHiReset = 0x4040464D;

@@ -32,7 +32,7 @@ constexpr uint32_t kClampCount = 0x028;
 }  // namespace reg
 
 constexpr uint32_t kEstimatorId = 0x4E440102;
-constexpr uint32_t kEngineId = 0x4E510101;
+constexpr uint32_t kEngineId = 0x4E510102;
 
 class Options {
  public:

@@ -23,7 +23,7 @@ constexpr uint32_t kRegRankCount = 0x020;
 constexpr uint32_t kRegZsatCount = 0x024;
 constexpr uint32_t kRegClampCount = 0x028;
 
-constexpr uint32_t kIdValue = 0x4E510101;
+constexpr uint32_t kIdValue = 0x4E510102;
 constexpr uint32_t kStatusIdle = 0x0010400C;
 constexpr int kMaxVectors = 24;
 

@@ -29,7 +29,7 @@ constexpr uint32_t kZsatCount = 0x024;
 constexpr uint32_t kClampCount = 0x028;
 }  // namespace reg
 
-constexpr uint32_t kIdValue = 0x4E510101;
+constexpr uint32_t kIdValue = 0x4E510102;
 constexpr uint32_t kStatusIdle = 0x0010400C;
 constexpr uint32_t kStatusBusy = 1u << 24;
 constexpr int kContextLatencyLimit = 250;
