@@ -5,14 +5,14 @@ multi-user MIMO, written in SystemVerilog. It detects up to four spatial
 layers per resource element with QPSK to 256-QAM chosen per layer, keeps up
 to 16 survivors per tree level, and emits max-log LLRs. It accepts one
 received vector every four cycles on one clock, with 480 MHz on ASAP7 as the
-target. This is release 1.1, in which the detector's ID register reports
-version 1.1.
+target. This is release 1.2, in which the ID registers of the detector and
+of both companion blocks report version 1.2.
 
 The repository also holds the detector's first companion block, nks_qrd, a
 fixed-point sorted-QR and MMSE preprocessing engine. It takes the channel
 matrix and noise variance of each resource block and the received vectors,
 and feeds the detector's context and vector ports directly. Its own ID
-register also reports version 1.1.
+register also reports version 1.2.
 
 ```
                ┌──────────────────────────── nks_qrd ──────────────────────────┐
@@ -28,8 +28,8 @@ The second companion block, nks_dmrs, is an uplink DMRS channel and noise
 estimator. It takes the received DMRS resource elements of a PUSCH
 allocation and sends the engine one channel packet per resource block, in
 the engine's channel format, with a report per allocation. Its ID register
-reports version 1.2, the release in which it is to be signed off. The three
-blocks form one receive chain on one clock and one reset:
+reports version 1.2, its first release. The three blocks form one receive
+chain on one clock and one reset:
 
 ```
               ┌──────── nks_dmrs ────────┐   channel    ┌─ nks_qrd ─┐  context  ┌─ nks_top ─┐
@@ -211,10 +211,11 @@ and the test plans [doc/test_plan.rst](doc/test_plan.rst) and
 
 ### Detector
 
-The detector's synthesis, layout and equivalence figures were measured on the
-RTL of release 1.0. Release 1.1 changes only the version constant of its ID
-register and a read guard in the RAM wrapper that folds away at the
-detector's power-of-two depths.
+The detector's synthesis and layout figures were measured on the RTL of
+release 1.0. Releases 1.1 and 1.2 change only the version constant of its ID
+register, a read guard in the RAM wrapper that folds away at the detector's
+power-of-two depths, and a spare-bit connection of the wrapper for widths
+that fill its macros exactly.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
