@@ -255,3 +255,73 @@ tests, and weaknesses found by the model, the reviews or reasoning.
      - Only the step and the inverse square root have testbenches of their
        own. The loader, former and vector path are checked at the top level
        and in the chain.
+
+Channel and noise estimator
+---------------------------
+
+No test of the estimator's (nks_dmrs) suite is known to fail. These entries
+are checks not run in full, limits of the tests, and weaknesses found by the
+model runs, the reviews or reasoning.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - State
+   * - Formal depth
+     - Every estimator proof is bounded. The despread harness queues at most
+       two jobs of one to three single-symbol blocks with two-bit tags, and a
+       job's second token is first admitted at step 28, so the order proof
+       (depth 29 in CI, 30 in ``make formal-full``) covers two tokens of one
+       job. ABC's property-directed engine gave no answer in about five
+       minutes on each unit, and k-induction was not tried. The job and
+       sequence units, noise and smoothing are in no proof. Packet order at
+       the channel port after admission is checked in simulation only.
+   * - Admission figures inside the block
+     - The admission delay (4 cycles) and the latency from admission to the
+       first channel beat (73 large, 67 small) follow from the units'
+       schedules. The tests measure their sum at the ports (77 and 71 cycles,
+       fixed) and do not observe the admission itself.
+   * - Phase of an off-centre CDM group
+     - The elements of type 2 CDM group 0 lie on subcarriers 0, 1, 6 and 7 of
+       a block, two subcarriers below its centre. Under a timing offset the
+       estimate of such a group is rotated against the block's mean channel,
+       which is the likely reason for the 4.3 to 4.8 dB loss against perfect
+       knowledge with a 130 ns offset (``make perf-dmrs-ber``). Delay
+       compensation is outside the block.
+   * - Reported BER figures
+     - The losses against perfect knowledge on the frequency-selective
+       channel were measured on 8x4 QPSK, not on the two target shapes,
+       because 8x4 16-QAM with a 130 ns offset did not reach a BER of 1e-3
+       even with perfect knowledge of the block's mean channel.
+   * - Tag changes and closed jobs
+     - A beat with another tag inside a packet costs one cycle of
+       ``smp_tready`` low. Jobs closed by a younger job's tag are closed while
+       that beat waits, so their framing bit, their reports and the counters
+       can show before the beat's handshake, as the specification allows. A
+       first beat also waits when four jobs already owe tokens, which only
+       happens with faults while admission is held.
+   * - Gate-level test
+     - ``make gls-dmrs`` runs the small-build netlist before layout, without
+       timing, over three seeds. It has no tag fault, no CTRL enable toggle,
+       no counter at its limit and no job longer than five blocks, and reads
+       ERR, STATUS and the counters only while the block is idle.
+   * - Coverage exclusions
+     - Four groups of RTL are excluded from line and branch coverage with
+       their reasons (``dv/coverage/exclusions``): the sequence unit's
+       functions that build the jump matrices at elaboration, two branches of
+       the output unit that the fixed forming schedule cannot reach, the
+       32-bit limit of the counters, and a counter-clear branch that
+       Verilator cannot count. The small build takes one ``else`` of the
+       noise unit's reduction never (97.7 % of its branches); the large
+       build takes it.
+   * - Chain testbench in CI
+     - CI runs the estimator chain's small build under both simulators and
+       its large build under the simulator of record. The large build under
+       Verilator (``make dmrs-chain-full``, part of ``make full``) builds for
+       about 13 minutes of CPU and is left out of CI.
+   * - Unit testbenches
+     - Only the sequence unit (with the job unit ahead of it) has a
+       testbench of its own. Despread, noise, smoothing and the output unit
+       are checked at the top level, in the chain and in the proofs.
