@@ -175,7 +175,7 @@ behind each step, and their versions, are listed in
 | `elab` | the synthesis tool's lint with latch, loop and driver checks, both builds of each block | all | all |
 | `test` | the detector's model self-test, merge unit testbench, top-level tests of both builds under Verilator and the simulator of record and short performance runs; the engine's model self-test, inverse square root and step testbenches and top-level tests of both builds under both simulators; the chain of the engine feeding the detector, both builds; the estimator's model selftest, sequence unit testbench and top-level tests of both builds under both simulators; the chain of the estimator feeding the engine and the detector | the chain's small build under both simulators and its large build under the simulator of record | all, and the chain's large build under Verilator (`dmrs-chain-full`) |
 | `coverage` | line and branch coverage of each block's RTL (at least 90 %) and every cover point of each test plan (detector, engine, estimator) | all | all |
-| `formal` | SymbiYosys proofs of ordering, ownership, credits and progress in both blocks | all, the merge order to depth 16 | all, the merge order to depth 20 (`formal-full`) |
+| `formal` | SymbiYosys proofs of ordering, ownership, credits and progress in each block | all, the merge order to depth 16 | all, the merge order to depth 20 (`formal-full`) |
 | `formal-sim` | the same properties as concurrent assertions, in chosen tests of each block under both simulators | all | all |
 | `mutants` | drawn one-line RTL faults of `dv/mutants/mutants.tsv`, each applied to a copy | the rows of `dv/mutants/ci_rows.txt`, a control and a data row of each detector unit and one row of each engine and estimator unit and of expand | every row (`mutants-full`) |
 
@@ -187,7 +187,7 @@ recompiles only the files that its change touches.
 
 | Run | Result | Date |
 |---|---|---|
-| `make formal-full`, the proofs of `make full` beyond CI | passed: every proof of both blocks, the merge order to depth 20 in 120 s | 2026-12-21 |
+| `make formal-full`, the proofs of `make full` beyond CI | passed for the detector and the engine, the merge order to depth 20 in 120 s; the estimator's proofs passed one by one at the depths of their files, and the whole target has not run since they were added | 2026-12-21 |
 | `make mutants-full`, every row of the table | not run in full since the estimator's rows were added; the 16 estimator rows were run one by one (14 killed, M69 and M81 proved equivalent), M58 and M65 were proved equivalent, the other 15 engine rows were last run in full for release 1.1 (13 killed, 2 proved) and the 30 detector rows for release 1.0 (28 killed, 2 waived) | 2026-12-21 |
 | `.ci/run` on 2 cores (`taskset -c 0,1`, empty HOME, a clean clone) | passed in 45.2 minutes (2,713 s), with layout, equivalence and proof runs busy on the remaining six cores | 2026-12-21 |
 | `.ci/run` on 8 cores, empty HOME, a clean clone | passed in 16.3 minutes (977 s), with no other run on the machine | 2026-12-21 |
@@ -337,6 +337,7 @@ switching activity:
 | Model against the bit-serial Gold generator | equal | 430 runs, both types, start blocks 0, 274, 2199, 2464 to 2473 and random | `make test` (`dmrs-model-test`) |
 | Sequence unit against its testbench's bit-serial generator | equal | about 285,000 chunk checks over two seeds per build | `make test` (`dmrs-seq-test`) |
 | Top-level tests against the model | every channel and report beat equal | 81 lines per build under Verilator and 12 under the simulator of record, all passing | `make test` (`dmrs-test`) |
+| Formal proofs on small harnesses (two queued jobs of one to three blocks) | proved to their stated depth | despread pairing and credits to depth 40, token order to 30, progress (admission within 8 cycles) to 40; output order to 24, report order to 20, progress to 24; 15 planted faults caught | `make formal` (CI depths 28, 29 and 30 for despread) |
 | Chain rate, estimator feeding the engine and the detector, one data symbol of 12 vectors a block | 4.000 cycles a vector | 4.000 over 2,303 vectors (large), 2,327 (small), single symbol; 4.000 with double symbol | `make test` and `make full` (estimator chain `rate` tests) |
 | H NMSE against the double-precision model, 0 to 30 dB, both types and durations, smoothing on and off, 4 x 8 and 2 x 4 | at most -40 dB | worst -66.2 dB (4 x 8, smoothing on, 0 dB) | `make perf-dmrs` |
 | N0 NMSE against the double-precision model, same conditions | at most -30 dB | worst -100.4 dB | `make perf-dmrs` |
