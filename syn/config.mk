@@ -1,9 +1,9 @@
 export PLATFORM = asap7
 
 # one configuration for every build, the detector's small build unless NKS_BUILD names another
-# (small, large, qrd-small or qrd-large)
+# (small, large, qrd-small, qrd-large, dmrs-small or dmrs-large)
 NKS_BUILD ?= small
-NKS_DESIGN ?= $(if $(filter qrd-%,$(NKS_BUILD)),nks_qrd_top,nks_top)
+NKS_DESIGN ?= $(if $(filter qrd-%,$(NKS_BUILD)),nks_qrd_top,$(if $(filter dmrs-%,$(NKS_BUILD)),nks_dmrs_top,nks_top))
 NKS_FILE_LIST ?= rtl/$(subst -,_,nks_$(NKS_BUILD)).f
 export DESIGN_NAME = $(NKS_DESIGN)
 export DESIGN_NICKNAME = nks_$(NKS_BUILD)
@@ -18,8 +18,8 @@ export SYNTH_HDL_FRONTEND = slang
 export SDC_FILE = $(PROJECT_DIR)/syn/constraints.sdc
 
 # macros that the RAM wrapper maps
-# The engine's small build keeps every array at or under 4,096 bits, so it has none.
-NKS_MACROS ?= $(if $(filter qrd-small,$(NKS_BUILD)),,fakeregfile_64x64)
+# The small builds of the engine and the estimator keep their arrays in flip-flops, so they have none.
+NKS_MACROS ?= $(if $(filter qrd-small dmrs-small,$(NKS_BUILD)),,fakeregfile_64x64)
 export ADDITIONAL_LEFS = $(foreach macro,$(NKS_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(NKS_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*

@@ -1,8 +1,10 @@
-# worst setup at the slow corner and worst hold at the fast corner
+# worst setup and hold at each corner, and every failing endpoint
 set prefix [file join $::env(REPORTS_DIR) nks_${nks_stage}]
-report_checks -path_delay max -scenes WC -format end -group_path_count 1 > ${prefix}_setup_wc.rpt
-report_checks -path_delay min -scenes BC -format end -group_path_count 1 > ${prefix}_hold_bc.rpt
-report_checks -path_delay max -scenes WC -format end -slack_max 0 -group_path_count 1000000 \
-  > ${prefix}_setup_wc_failing.rpt
-report_checks -path_delay min -scenes BC -format end -slack_max 0 -group_path_count 1000000 \
-  > ${prefix}_hold_bc_failing.rpt
+foreach {check delay} {setup max hold min} {
+  foreach scene {WC BC} {
+    set name ${prefix}_${check}_[string tolower $scene]
+    report_checks -path_delay $delay -scenes $scene -format end -group_path_count 1 > ${name}.rpt
+    report_checks -path_delay $delay -scenes $scene -format end -slack_max 0 -group_path_count 1000000 \
+      > ${name}_failing.rpt
+  }
+}

@@ -19,12 +19,12 @@ DMRS_FLOW_TOP := nks_dmrs_top
 dmrs_flow_list = rtl/nks_dmrs_$(1:dmrs-%=%).f
 
 .PHONY: synth pnr eqcheck gls $(addprefix synth-,$(FLOW_BUILDS) $(QRD_FLOW_BUILDS) $(DMRS_FLOW_BUILDS))
-.PHONY: $(addprefix pnr-,$(FLOW_BUILDS) $(QRD_FLOW_BUILDS))
-.PHONY: $(addprefix eqcheck-,$(FLOW_BUILDS) $(QRD_FLOW_BUILDS))
+.PHONY: $(addprefix pnr-,$(FLOW_BUILDS) $(QRD_FLOW_BUILDS) $(DMRS_FLOW_BUILDS))
+.PHONY: $(addprefix eqcheck-,$(FLOW_BUILDS) $(QRD_FLOW_BUILDS) $(DMRS_FLOW_BUILDS)) eqcheck-routed-small
 
 synth: $(addprefix synth-,$(FLOW_BUILDS) $(QRD_FLOW_BUILDS) $(DMRS_FLOW_BUILDS))
-pnr: pnr-small pnr-qrd-small
-eqcheck: $(addprefix eqcheck-,$(FLOW_BUILDS) $(QRD_FLOW_BUILDS))
+pnr: pnr-small pnr-qrd-small pnr-dmrs-small
+eqcheck: $(addprefix eqcheck-,$(FLOW_BUILDS) $(QRD_FLOW_BUILDS) $(DMRS_FLOW_BUILDS))
 
 # synthesis at the slow corner, then hold at the fast corner, both with ideal clocks
 # arguments: build name, file list, top module
@@ -54,10 +54,11 @@ PNR_MEMORY_GB ?= 0
 PNR_BOUND = python3 syn/run_bounded.py --time $(PNR_TIME_LIMIT) --memory-gb $(PNR_MEMORY_GB)
 
 # the netlist comes first, so it is the recipe's $<
-# syn/config.mk takes the engine's top and file list from the build name
+# syn/config.mk takes the top, the file list and the macros from the build name
 $(addprefix pnr-,$(FLOW_BUILDS)): pnr-%: $(or $(PNR_NETLIST),$(BUILD)/synth-%/nks_top.v) syn/config.mk syn/run_bounded.py
 $(addprefix pnr-,$(QRD_FLOW_BUILDS)): pnr-%: $(or $(PNR_NETLIST),$(BUILD)/synth-%/$(QRD_FLOW_TOP).v) syn/config.mk syn/run_bounded.py
-$(addprefix pnr-,$(FLOW_BUILDS) $(QRD_FLOW_BUILDS)): pnr-%:
+$(addprefix pnr-,$(DMRS_FLOW_BUILDS)): pnr-%: $(or $(PNR_NETLIST),$(BUILD)/synth-%/$(DMRS_FLOW_TOP).v) syn/config.mk syn/run_bounded.py
+$(addprefix pnr-,$(FLOW_BUILDS) $(QRD_FLOW_BUILDS) $(DMRS_FLOW_BUILDS)): pnr-%:
 	@$(call need,$(PNR) python3)
 	@[ -n "$(FLOW_HOME)" ] && [ -f "$(FLOW_HOME)/Makefile" ] || { echo "error: FLOW_HOME does not hold the flow" >&2; exit 1; }
 	@rm -rf $(BUILD)/pnr-$*
@@ -74,40 +75,56 @@ $(addprefix eqcheck-,$(FLOW_BUILDS)): eqcheck-%: rtl/nks_%.f $(FLOW_SDC)
 	@$(call need,$(EQUIV) $(SYNTH) python3)
 	$(call equiv_run,$(BUILD)/eqcheck-$*,$<,$(FLOW_SDC),$(SLOW_LIBS) $(MACRO_LIBS))
 
-# the engine: the routed netlist in one job when its layout is newer than the RTL, and module by module
-# when there is no such layout or the job reaches no verdict within its limits
-qrd_routed_netlist = $(BUILD)/pnr-$(1)/results/asap7/nks_$(1)/base/6_final.v
+# the routed netlist in one job when its layout is newer than the RTL, and module by module when there is
+# no such layout or the job reaches no verdict within its limits
+# arguments: target, build name, file list, top module, 1 to fail instead of checking module by module,
+# and the reset input when the check starts from reset
+routed_netlist = $(BUILD)/pnr-$(1)/results/asap7/nks_$(1)/base/6_final.v
 
-$(addprefix eqcheck-,$(QRD_FLOW_BUILDS)): eqcheck-qrd-%: rtl/nks_qrd_%.f $(FLOW_SDC)
-	@$(call need,$(EQUIV) $(SYNTH) python3)
-	@mkdir -p $(BUILD)/eqcheck-qrd-$*
-	@routed=$(call qrd_routed_netlist,qrd-$*); record=$(BUILD)/eqcheck-qrd-$*/routed.txt; proved=0; \
-	sources="$< $(call flow_rtl,qrd_$*) $(BUILD)/synth-qrd-$*/reference.v"; \
-	if [ ! -f $$routed ]; then \
-	  echo "routed netlist: none, so the qrd-$* build is checked module by module" | tee $$record; \
-	elif [ -n "$$(find $$sources -newer $$routed 2> /dev/null)" ] || ! ls $$sources > /dev/null 2>&1; then \
-	  echo "routed netlist: older than the RTL or its reference, so the qrd-$* build is checked module by module" \
-	    | tee $$record; \
+define routed_eqcheck_rules
+$(1): $(3) $$(FLOW_SDC)
+	@$$(call need,$$(EQUIV) $$(SYNTH) python3)
+	@mkdir -p $$(BUILD)/$$@
+	@routed=$(call routed_netlist,$(2)); record=$$(BUILD)/$$@/routed.txt; proved=0; \
+	sources="$(3) $(call flow_rtl,$(subst -,_,$(2))) $$(BUILD)/synth-$(2)/reference.v"; \
+	if [ ! -f $$$$routed ]; then \
+	  echo "routed netlist: none" | tee $$$$record; \
+	elif [ -n "$$$$(find $$$$sources -newer $$$$routed 2> /dev/null)" ] || ! ls $$$$sources > /dev/null 2>&1; then \
+	  echo "routed netlist: older than the RTL or its reference" | tee $$$$record; \
 	else \
 	  status=0; \
-	  NKS_TOP=$(QRD_FLOW_TOP) $(call equiv_netlist_run,$(BUILD)/eqcheck-qrd-$*/routed,$(BUILD)/synth-qrd-$*,$$routed,\
-	    $(SLOW_LIBS) $(MACRO_LIBS)) || status=$$?; \
-	  code=$$status; seconds=-; verdict=NO_RESULT; \
-	  read -r _ code seconds verdict 2> /dev/null < $(BUILD)/eqcheck-qrd-$*/routed/result.txt || true; \
-	  echo "routed netlist: $$verdict, exit status $$code after $$seconds s, limits $(EQUIV_ROUTED_TIME_LIMIT) s and" \
-	    "$(EQUIV_ROUTED_MEMORY_GB) GB" | tee $$record; \
-	  if [ $$status -eq 0 ]; then \
+	  NKS_TOP=$(4) $$(call equiv_netlist_run,$$(BUILD)/$$@/routed,$$(BUILD)/synth-$(2),$$$$routed,\
+	    $$(SLOW_LIBS) $$(MACRO_LIBS),$(6)) || status=$$$$?; \
+	  code=$$$$status; seconds=-; verdict=NO_RESULT; \
+	  read -r _ code seconds verdict 2> /dev/null < $$(BUILD)/$$@/routed/result.txt || true; \
+	  echo "routed netlist: $$$$verdict, exit status $$$$code after $$$$seconds s, limits $$(EQUIV_ROUTED_TIME_LIMIT) s" \
+	    "and $$(EQUIV_ROUTED_MEMORY_GB) GB" | tee $$$$record; \
+	  if [ $$$$status -eq 0 ]; then \
 	    proved=1; \
-	  elif ! echo " $(EQUIV_NO_ANSWER) " | grep -q " $$status "; then \
-	    tail -n 20 $(BUILD)/eqcheck-qrd-$*/routed/run.log; \
-	    echo "error: the routed netlist of the qrd-$* build failed its check with status $$status" >&2; exit 1; \
+	  elif ! echo " $$(EQUIV_NO_ANSWER) " | grep -q " $$$$status "; then \
+	    tail -n 20 $$(BUILD)/$$@/routed/run.log; \
+	    echo "error: the routed netlist of the $(2) build failed its check with status $$$$status" >&2; exit 1; \
 	  fi; \
 	fi; \
-	if [ $$proved -eq 1 ]; then \
-	  echo "equivalence passed: the routed netlist of the qrd-$* build"; \
+	if [ $$$$proved -eq 1 ]; then \
+	  echo "equivalence passed: the routed netlist of the $(2) build"; \
+	elif [ "$(5)" = 1 ]; then \
+	  echo "error: the routed netlist of the $(2) build is not proven" >&2; exit 1; \
 	else \
-	  NKS_TOP=$(QRD_FLOW_TOP) $(call equiv_run,$(BUILD)/eqcheck-qrd-$*/modules,$<,$(FLOW_SDC),$(SLOW_LIBS) $(MACRO_LIBS)); \
+	  echo "the $(2) build is checked module by module"; \
+	  NKS_TOP=$(4) $$(call equiv_run,$$(BUILD)/$$@/modules,$(3),$$(FLOW_SDC),$$(SLOW_LIBS) $$(MACRO_LIBS)); \
 	fi
+endef
+
+# the engine and the estimator
+$(foreach build,$(QRD_FLOW_BUILDS),$(eval $(call routed_eqcheck_rules,eqcheck-$(build),$(build),\
+  $(call qrd_flow_list,$(build)),$(QRD_FLOW_TOP),0)))
+$(foreach build,$(DMRS_FLOW_BUILDS),$(eval $(call routed_eqcheck_rules,eqcheck-$(build),$(build),\
+  $(call dmrs_flow_list,$(build)),$(DMRS_FLOW_TOP),0)))
+
+# the detector's routed small build alone, with no module-by-module check after it
+# It starts from reset, because from any power-up state the check found no relation between the registers.
+$(eval $(call routed_eqcheck_rules,eqcheck-routed-small,small,rtl/nks_small.f,nks_top,1,rst_n))
 
 # small-build netlist from unknown state: two resets, register accesses and traffic with faults against the model
 GLS_BUILD = $(BUILD)/gls
