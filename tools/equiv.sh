@@ -2,7 +2,8 @@
 # usage: equiv.sh WORK_DIR FILE_LIST SDC TIME_LIMIT MEMORY_GB THREADS JOBS LIBERTY...
 #        equiv.sh part WORK_DIR MODULE TIME_LIMIT MEMORY_GB THREADS
 #        equiv.sh netlist WORK_DIR SYNTH_DIR NETLIST TIME_LIMIT MEMORY_GB THREADS LIBERTY...
-# The top module is NKS_TOP, nks_top when it is unset.
+# The top module is NKS_TOP, nks_top when it is unset. A netlist job starts from NKS_RESET held low for
+# NKS_RESET_CYCLES clocks when NKS_RESET is set, and from any power-up state otherwise.
 set -euo pipefail
 
 top=${NKS_TOP:-nks_top}
@@ -77,7 +78,7 @@ JOB
 run_netlist() {
   local work=$1 synth=$2 netlist=$3 limit=$4 memory=$5 threads=$6
   shift 6
-  local start status=0 verdict
+  local start status=0 verdict reset_lines=
 
   [ $# -gt 0 ] || { echo "error: no Liberty files given" >&2; exit 5; }
   for input in "$synth/reference.v" "$synth/reference.v.boxes" "$synth/stages" "$netlist"; do
@@ -94,6 +95,11 @@ run_netlist() {
   for lib in "$@"; do
     realpath "$lib"
   done > "$work/lib_files"
+  if [ -n "${NKS_RESET:-}" ]; then
+    reset_lines="reset: {$NKS_RESET: 0}
+reset_cycles: ${NKS_RESET_CYCLES:-2}
+"
+  fi
 
   cat > "$work/job.yaml" <<JOB
 input_paths:
@@ -106,7 +112,7 @@ mode: replace
 golden_x: free
 coarse_cells: true
 clock: ['clk']
-hints: ['in/stages']
+${reset_lines}hints: ['in/stages']
 budget_wall_s: $limit
 budget_rss_gb: $memory
 threads: $threads

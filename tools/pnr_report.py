@@ -199,11 +199,9 @@ def signoff(reports, logs, results, stage_values):
             fail(f"{name} is missing, so the layout did not finish")
 
     for stage, title in (("cts", "after clock tree"), ("final", "after routing")):
-        setup, setup_count, hold, hold_count = corner_figures(reports, stage)
-        rows.append((f"setup worst slack, slow, {title} (ps)", f"{setup:.1f}", ">= 0", setup >= 0))
-        rows.append((f"setup failing endpoints, {title}", str(setup_count), "0", setup_count == 0))
-        rows.append((f"hold worst slack, fast, {title} (ps)", f"{hold:.1f}", ">= 0", hold >= 0))
-        rows.append((f"hold failing endpoints, {title}", str(hold_count), "0", hold_count == 0))
+        for check, corner, slack, count in corner_figures(reports, stage):
+            rows.append((f"{check} worst slack, {corner}, {title} (ps)", f"{slack:.1f}", ">= 0", slack >= 0))
+            rows.append((f"{check} failing endpoints, {corner}, {title}", str(count), "0", count == 0))
 
     route, route_path = stage_values["5_2_route"]
     finish, finish_path = stage_values["6_report"]
@@ -224,15 +222,13 @@ def signoff(reports, logs, results, stage_values):
 
 
 def corner_figures(reports, stage):
-    """Slow-corner setup and fast-corner hold written by the timing hooks of one stage."""
-    setup_path = os.path.join(reports, f"nks_{stage}_setup_wc.rpt")
-    hold_path = os.path.join(reports, f"nks_{stage}_hold_bc.rpt")
-    return (
-        worst(setup_path),
-        failing(os.path.join(reports, f"nks_{stage}_setup_wc_failing.rpt")),
-        worst(hold_path),
-        failing(os.path.join(reports, f"nks_{stage}_hold_bc_failing.rpt")),
-    )
+    """Setup and hold at both corners written by the timing hooks of one stage."""
+    figures = []
+    for check in ("setup", "hold"):
+        for scene, corner in (("wc", "slow"), ("bc", "fast")):
+            name = os.path.join(reports, f"nks_{stage}_{check}_{scene}")
+            figures.append((check, corner, worst(f"{name}.rpt"), failing(f"{name}_failing.rpt")))
+    return figures
 
 
 def main():
@@ -298,9 +294,8 @@ def main():
         # corner figures of the timing hooks that ran
         for stem, stage, title in (("4_1_cts", "cts", "after clock tree"), ("6_report", "final", "after routing")):
             if stem in stage_values:
-                setup, setup_count, hold, hold_count = corner_figures(reports, stage)
-                print(f"  {title}: setup {setup:.1f} ps at the slow corner, {setup_count} failing endpoints, "
-                      f"hold {hold:.1f} ps at the fast corner, {hold_count} failing endpoints")
+                for check, corner, slack, count in corner_figures(reports, stage):
+                    print(f"  {title}: {check} {slack:.1f} ps at the {corner} corner, {count} failing endpoints")
         print(f"  incomplete: last stage completed {done[-1] if done else 'none'}", end="")
         if stopped is not None and stopped["started"]:
             print(f", stopped in {stopped['title']} ({stopped['stem']})")

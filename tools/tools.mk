@@ -43,13 +43,15 @@ EQUIV_JOBS ?= 2
 equiv_run = tools/equiv.sh $(1) $(2) $(3) $(EQUIV_TIME_LIMIT) $(EQUIV_MEMORY_GB) $(EQUIV_THREADS) $(EQUIV_JOBS) $(4)
 
 # equivalence of a whole routed netlist in one job, against the reference and stages of its synthesis
-# Exit status 2 is no answer within the limits, and 124 a job stopped past them.
+# Exit status 2 is no answer within the limits, and 124 a job stopped past them. A fifth argument names a
+# reset input, held low for EQUIV_RESET_CYCLES clocks before the netlists are compared.
 EQUIV_ROUTED_TIME_LIMIT ?= 1800
 EQUIV_ROUTED_MEMORY_GB ?= 8
 EQUIV_ROUTED_THREADS ?= 4
+EQUIV_RESET_CYCLES ?= 2
 EQUIV_NO_ANSWER := 2 124
-equiv_netlist_run = tools/equiv.sh netlist $(1) $(2) $(3) $(EQUIV_ROUTED_TIME_LIMIT) $(EQUIV_ROUTED_MEMORY_GB) \
-  $(EQUIV_ROUTED_THREADS) $(4)
+equiv_netlist_run = NKS_RESET=$(strip $(5)) NKS_RESET_CYCLES=$(EQUIV_RESET_CYCLES) tools/equiv.sh netlist $(1) $(2) \
+  $(3) $(EQUIV_ROUTED_TIME_LIMIT) $(EQUIV_ROUTED_MEMORY_GB) $(EQUIV_ROUTED_THREADS) $(4)
 
 # gate-level simulation from unknown values, with the kit's cell models and no timing
 GLS_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
