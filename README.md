@@ -194,8 +194,9 @@ recompiles only the files that its change touches.
 
 `make synth` synthesizes both builds of each block (detector, engine and
 estimator) and times setup at the slow corner and hold at the fast corner. `make pnr` lays out the small build of
-each block (`make pnr-qrd-large` the engine's large build), `make eqcheck`
-proves the netlists equal to their RTL, and `make gls` and `make gls-qrd` run
+each block (`make pnr-qrd-large` and `make pnr-dmrs-large` the large builds of
+the companion blocks), `make eqcheck` proves the netlists equal to their RTL,
+and `make gls`, `make gls-qrd` and `make gls-dmrs` run
 the small-build netlists from an unknown state through resets, register
 accesses and traffic. `make perf-ber`, `make perf-nmse` and `make perf-prune`
 measure the detector's detection quality, and `make perf-qrd`,
@@ -234,8 +235,8 @@ that fill its macros exactly.
 | Worst setup slack at 480 MHz, slow corner, ideal clocks, small build | no negative slack | +89.2 ps (met, no failing endpoint) | `make synth-small` |
 | Worst hold slack, fast corner, ideal clocks, before layout | reported | -1.5 ps on the output buffer macro's write pins (300 endpoints large, 283 small) | `make synth` |
 | Layout of the small build at 480 MHz | no negative setup or hold slack, no DRC violation | met after the clock tree and after routing (table below) | `make pnr` |
-| Equivalence of RTL and netlist | each routed netlist proven | missed: every module's own netlist proven, both builds, but not the flat or routed netlist (below) | `make eqcheck` |
-| Gate-level test of the small-build netlist | passes from an unknown state | passed, 14,828 beats over three seeds | `make gls` |
+| Equivalence of RTL and netlist | each routed netlist proven | small build: the routed netlist proven in one job from reset (580 s); large build, which is not laid out: every module's own netlist proven (below) | `make eqcheck-routed-small`, `make eqcheck` |
+| Gate-level test of the small-build netlist | passes from an unknown state | passed on the RTL of release 1.0, 14,828 beats over three seeds; not run for 1.2 | `make gls` |
 
 Flip-flops by unit, from `make synth`:
 
@@ -251,29 +252,39 @@ Flip-flops by unit, from `make synth`:
 | total | 376,552 | 55,780 |
 
 Layout of the small build at 480 MHz with the output buffer macro
-(`make pnr`):
+(`make pnr-small`, part of `make pnr`, on the RTL of release 1.2):
 
 | Figure | After clock tree synthesis | After routing |
 |---|---|---|
-| Worst setup slack, slow corner | +171.9 ps | +279.1 ps |
-| Worst hold slack, fast corner | +11.2 ps | +11.7 ps |
+| Worst setup slack, slow corner | +70.9 ps | +343.9 ps |
+| Worst hold slack, slow corner | +1.5 ps | +40.0 ps |
+| Worst setup slack, fast corner | +952.3 ps | +900.4 ps |
+| Worst hold slack, fast corner | +12.9 ps | +14.4 ps |
 | Router DRC violations, unrouted nets | | 0, 0 |
-| Die area, utilization | | 89,766 um², 47.6 % |
-| Standard cells, macros | | 283,466, 5 |
-| Total power, slow corner, vectorless | | 70.3 mW |
+| Die area, utilization | | 89,804 um², 47.5 % |
+| Standard cells, macros | | 282,014, 5 |
+| Total power, slow corner, vectorless | | 49.9 mW |
 
 The large build was laid out once with the same settings and stopped in
 global placement at a 9 GB memory bound (`make pnr-large`, see the known
-issues). `make eqcheck` synthesizes each module alone and proves it against
-its RTL, with the output buffer macro compared at its pins: every point of
-the small build's 32 modules (163 s) and of the large build's 52 modules
-(302 s) was proven. The flat netlist that is laid out is not itself proven. The
+issues). `make eqcheck-routed-small` proves the routed small-build netlist
+equal to its RTL in one job, with the output buffer macros compared at their
+pins and both designs started from two cycles of reset (580 s, 7.7 GB). From
+any power-up state, as the engine and the estimator are checked, the same
+job gave no answer after 1,597 s. `make eqcheck` synthesizes each module
+alone and proves it against its RTL: every point of the small build's 32
+modules (163 s) and of the large build's 52 modules (302 s) was proven on the
+RTL of release 1.0. The
 gate-level test starts the small-build netlist from an unknown state, checks
 every port through two resets, the second in mid-traffic, and matches the
 reference model beat for beat with random valid and ready, header faults,
 unmatched vectors and register accesses (`make gls`).
 
 ### Preprocessing engine
+
+The engine's synthesis, layout, equivalence and gate-level figures were
+measured on the RTL of release 1.1. Release 1.2 changes only the version
+constant of its ID register and adds simulation assertions.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -337,6 +348,9 @@ switching activity:
 | Model against the bit-serial Gold generator | equal | 430 runs, both types, start blocks 0, 274, 2199, 2464 to 2473 and random | `make test` (`dmrs-model-test`) |
 | Sequence unit against its testbench's bit-serial generator | equal | about 285,000 chunk checks over two seeds per build | `make test` (`dmrs-seq-test`) |
 | Top-level tests against the model | every channel and report beat equal | 81 lines per build under Verilator and 12 under the simulator of record, all passing | `make test` (`dmrs-test`) |
+| Layout at 480 MHz, whole, both builds | no negative setup or hold slack at either corner, no DRC violation | met in both builds (table below) | `make pnr-dmrs-small`, `make pnr-dmrs-large` |
+| Equivalence of the routed netlist and the RTL | each routed netlist proven | small: proven in one job in 111 s; large: proven in one job in 90 s, both from any power-up state | `make eqcheck-dmrs-small`, `make eqcheck-dmrs-large` |
+| Gate-level test of the small-build netlist | passes from an unknown state | passed, 1,984 channel and 493 report beats over three seeds, every control output known after reset | `make gls-dmrs` |
 | Formal proofs on small harnesses (two queued jobs of one to three blocks) | proved to their stated depth | despread pairing and credits to depth 40, token order to 30, progress (admission within 8 cycles) to 40; output order to 24, report order to 20, progress to 24; 15 planted faults caught | `make formal` (CI depths 28, 29 and 30 for despread) |
 | Chain rate, estimator feeding the engine and the detector, one data symbol of 12 vectors a block | 4.000 cycles a vector | 4.000 over 2,303 vectors (large), 2,327 (small), single symbol; 4.000 with double symbol | `make test` and `make full` (estimator chain `rate` tests) |
 | H NMSE against the double-precision model, 0 to 30 dB, both types and durations, smoothing on and off, 4 x 8 and 2 x 4 | at most -40 dB | worst -66.2 dB (4 x 8, smoothing on, 0 dB) | `make perf-dmrs` |
@@ -362,6 +376,20 @@ RTL splits; products by a constant are not counted):
 | nks_dmrs_smooth | 5,793, 11 | 2,763, 11 |
 | nks_dmrs_out | 4,538, 4 (channel buffer in two macros) | 5,858, 4 |
 | total | 23,267, 42 | 16,291, 28 |
+
+Layout of the estimator at 480 MHz, whole, power vectorless at the flow's
+default switching activity:
+
+| Figure | Small build (`make pnr-dmrs-small`) | Large build (`make pnr-dmrs-large`) |
+|---|---|---|
+| Worst setup slack, slow corner, after the clock tree and after routing | +313.2 ps, +319.3 ps | +283.4 ps, +318.7 ps |
+| Worst hold slack, slow corner, after the clock tree and after routing | +26.4 ps, +44.9 ps | +30.6 ps, +48.2 ps |
+| Worst setup slack, fast corner, after the clock tree and after routing | +927.2 ps, +932.2 ps | +986.6 ps, +985.8 ps |
+| Worst hold slack, fast corner, after the clock tree and after routing | +13.9 ps, +20.0 ps | +12.5 ps, +10.8 ps |
+| Router DRC violations, unrouted nets | 0, 0 | 0, 0 |
+| Die area, utilization | 27,462 um², 47.8 % | 39,510 um², 48.0 % |
+| Standard cells, macros | 89,153, 0 | 127,402, 2 (the channel buffer) |
+| Total power, slow corner | 11.0 mW | 24.9 mW |
 
 ## Known issues
 
