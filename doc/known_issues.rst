@@ -16,20 +16,6 @@ Missed targets
      - Requirement
      - Best figure
      - Reason and attempts
-   * - Equivalence of the routed netlist (``make eqcheck``)
-     - each routed netlist proven equal to its RTL
-     - every module of both builds proven, on a netlist synthesized module
-       by module
-     - The check of the whole flat small-build netlist (about 300,000 cells)
-       gave no answer within one hour and 8 GB on an earlier revision. A
-       netlist that keeps every module as written was the second attempt:
-       51 of 52 large-build modules were proven, but one cancel module was
-       still undecided after 24 minutes, and that netlist was 66 % larger
-       and missed setup by 385 ps. ``make eqcheck`` therefore synthesizes
-       each module alone, with the same libraries and rules as ``make
-       synth``, and proves it against its RTL. The flat netlist of ``make
-       synth``, which is laid out and run in the gate-level test, and the
-       routed netlist are not proven.
    * - Layout of the large build (``make pnr-large``)
      - every net routed, no DRC violation, no negative setup or hold slack
      - stopped in global placement
@@ -51,6 +37,14 @@ Checks run in part
 
    * - Item
      - State
+   * - Equivalence of the detector's routed netlist
+     - ``make eqcheck-routed-small`` proves the routed small-build netlist
+       equal to its RTL in one job when both start from two cycles of reset
+       (580 s, 7.7 GB). From any power-up state, as the engine's and the
+       estimator's routed netlists are proven, the same job gave no answer
+       after 1,597 s and 7.5 GB. The large build is not laid out, so only
+       its module-by-module check exists (``make eqcheck``, every module
+       proven on the RTL of release 1.0).
    * - Mutants
      - CI runs the 31 rows of ``dv/mutants/ci_rows.txt``: a control and a
        data row of each detector unit where the unit has both, and one row of
