@@ -254,8 +254,9 @@ beat of its sample packet.
 DMRS rules
 ----------
 
-The estimator implements these rules of the NR physical layer specification
-(TS 38.211, sections 5.2.1 and 6.4.1.1, and TS 38.214, table 6.2.2-1).
+The estimator implements these rules of the NR specifications "Physical
+channels and modulation" (sections 5.2.1 and 6.4.1.1) and "Physical layer
+procedures for data" (table 6.2.2-1).
 
 Gold sequence. ``x1(0) = 1``, ``x1(1..30) = 0`` and
 ``x1(n + 31) = x1(n + 3) xor x1(n)``. ``x2(i)`` for ``i`` from 0 to 30 is bit
