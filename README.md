@@ -32,13 +32,13 @@ reports version 1.2, its first release. The three blocks form one receive
 chain on one clock and one reset:
 
 ```
-              ┌──────── nks_dmrs ────────┐   channel    ┌─ nks_qrd ─┐  context  ┌─ nks_top ─┐
- job AXIS ───►│ job ─► seq               ├─────────────►│           ├──────────►│           ├─► LLR AXIS
- sample AXIS ►│ despread ─► noise ─►     │              │           │  vector   │           │
-              │ smooth ─► out            ├─► report     │           ├──────────►│           │
- APB4 ───────►│ registers                │  AXIS        │           ├─► order   │           │
-              └──────────────────────────┘  receive AXIS ►           │           │           │
-                                                              └───────────┘           └───────────┘
+                ┌───────── nks_dmrs ─────────┐           ┌── nks_qrd ──┐  context    ┌── nks_top ──┐
+ job AXIS ────► │ job ─► seq                 │  channel  │             ├────────────►│             ├─► LLR AXIS
+ sample AXIS ─► │ despread ─► noise ─►       ├──────────►│             │  vector     │             │
+ APB4 ────────► │ smooth ─► out, registers   ├─► report  │             ├────────────►│             │
+                └────────────────────────────┘           │             ├─► order     │             │
+ receive AXIS ──────────────────────────────────────────►│             │             │             │
+                                                         └─────────────┘             └─────────────┘
 ```
 
 Inside the detector:
