@@ -315,6 +315,16 @@ model runs, the reviews or reasoning.
        its large build under the simulator of record. The large build under
        Verilator (``make dmrs-chain-full``, part of ``make full``) builds for
        about 13 minutes of CPU and is left out of CI.
+   * - Signed squares in one simulator build
+     - A Verilator build of the three-block chain squared a cast signed
+       part-select of the output unit as unsigned, while the estimator's own
+       Verilator build and the simulator of record did not. The output unit
+       now widens each entry part into a signed variable before the square,
+       and every chain line passes. The cause in the tool was not found, so
+       other cast part-selects could meet it in a large model.
+   * - CI time
+     - ``.ci/run`` took 51.7 minutes on two cores against the 60-minute
+       budget, about 8 minutes of margin.
    * - Unit testbenches
      - Only the sequence unit (with the job unit ahead of it) has a
        testbench of its own. Despread, noise, smoothing and the output unit
