@@ -14,7 +14,6 @@ module nks_admit_check
     input logic [TAG_W-1:0] alloc_tag,
     input logic alloc_poisoned,
     input logic open_request,
-    input logic hold_request,
 
     input logic release_request,
     input logic [SLOT_W-1:0] release_choice,
@@ -42,7 +41,6 @@ module nks_admit_check
   logic [SLOT_W-1:0] alloc_ptr;
   logic open;
   logic [SLOT_W-1:0] open_slot;
-  logic [SLOTS-1:0] hold;
   logic [SLOT_W-1:0] oldest;
   logic [SLOTS-1:0] live;
   logic [SLOTS-1:0] slot_ready;
@@ -67,7 +65,6 @@ module nks_admit_check
       .alloc_i(alloc),
       .open_i(open),
       .open_slot_i(open_slot),
-      .hold_i(hold),
       .close_i(close),
       .close_count_i(close_count),
       .bind_i(bind_vector),
@@ -110,31 +107,20 @@ module nks_admit_check
   // loader model: allocation when the next slot is free, opening in allocation order
   logic [ALLOC_W-1:0] allocated_q;
   logic [ALLOC_W-1:0] opened_q;
-  logic [SLOT_W-1:0] newest_q;
-  logic newest_valid_q;
 
   assign alloc = alloc_request && alloc_free;
   assign open = open_request && opened_q != allocated_q;
   assign open_slot = opened_q[SLOT_W-1:0];
 
-  always_comb begin
-    hold = '0;
-    hold[newest_q] = hold_request && newest_valid_q;
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       allocated_q <= '0;
       opened_q <= '0;
-      newest_q <= '0;
-      newest_valid_q <= 1'b0;
       for (int s = 0; s < SLOTS; s++) slot[s] <= '0;
     end else begin
       allocated_q <= allocated_q + ALLOC_W'(alloc);
       opened_q <= opened_q + ALLOC_W'(open);
       if (alloc) begin
-        newest_q <= alloc_ptr;
-        newest_valid_q <= 1'b1;
         slot[alloc_ptr].tag <= alloc_tag;
         slot[alloc_ptr].poisoned <= alloc_poisoned;
       end
@@ -223,7 +209,7 @@ module nks_admit_check
       else waited_q <= '0;
       for (int s = 0; s < SLOTS; s++) begin
         idle_closed_q[s] <= u_ring.state_q[s] == 2'd3 && bound_q[s] == '0
-            && !u_ring.pending_q[s] && !hold[s];
+            && !u_ring.pending_q[s];
       end
     end
   end
@@ -336,7 +322,7 @@ module nks_admit_check
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) stale_closed_q <= '0;
-    else stale_closed_q <= (stale_closed_q | (err_stale ? u_ring.closing : '0)) & ~hold;
+    else stale_closed_q <= (stale_closed_q | (err_stale ? u_ring.closing : '0));
   end
 
   always_comb begin

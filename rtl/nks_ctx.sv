@@ -68,7 +68,6 @@ module nks_ctx
   logic [SLOT_W-1:0] alloc_ptr;
   logic open;
   logic [SLOT_W-1:0] open_slot;
-  logic [SLOTS-1:0] hold;
   logic [SLOT_W-1:0] oldest;
   logic [SLOTS-1:0] live;
   logic [SLOTS-1:0] slot_ready;
@@ -133,7 +132,6 @@ module nks_ctx
       .alloc_o(alloc),
       .open_o(open),
       .open_slot_o(open_slot),
-      .hold_o(hold),
       .err_header_o(err_header),
       .err_framing_o(err_framing),
       .slot_o(slot_o),
@@ -149,7 +147,6 @@ module nks_ctx
       .alloc_i(alloc),
       .open_i(open),
       .open_slot_i(open_slot),
-      .hold_i(hold),
       .close_i(close),
       .close_count_i(close_count),
       .bind_i(bind_vector),

@@ -21,7 +21,6 @@ module nks_ctx_load
     output logic              alloc_o,
     output logic              open_o,
     output logic [SLOT_W-1:0] open_slot_o,
-    output logic [ SLOTS-1:0] hold_o,
     output logic              err_header_o,
     output logic              err_framing_o,
 
@@ -224,10 +223,6 @@ module nks_ctx_load
         if (last_beat && !ctx_tlast) discard_q <= 1'b1;
       end
     end
-  end
-
-  always_comb begin
-    for (int s = 0; s < SLOTS; s++) hold_o[s] = discard_q && cur_slot_q == SLOT_W'(s);
   end
 
   // header of the packet being loaded

@@ -9,7 +9,6 @@ module nks_ctx_ring
     input logic              alloc_i,
     input logic              open_i,
     input logic [SLOT_W-1:0] open_slot_i,
-    input logic [ SLOTS-1:0] hold_i,
 
     input logic              close_i,
     input logic [  SLOT_W:0] close_count_i,
@@ -54,7 +53,7 @@ module nks_ctx_ring
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       closing[s] = close_i && live_o[s] && {1'b0, SLOT_W'(s) - oldest_q} < close_count_i;
-      freeing[s] = state_q[s] == SLOT_CLOSED && !pending_q[s] && !hold_i[s] && count_q[s] == '0;
+      freeing[s] = state_q[s] == SLOT_CLOSED && !pending_q[s] && count_q[s] == '0;
     end
   end
 
