@@ -387,43 +387,63 @@ module nks_qrd_apply
 
 `ifndef SYNTHESIS
 
+  // checks start at the first edge after reset, since the clock may stand still through it
+  logic checks_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) checks_on_q <= 1'b0;
+    else checks_on_q <= 1'b1;
+  end
+
   pop_only_head :
-  assert property (@(posedge clk) disable iff (!rst_n) head_pop_o |-> head_valid_i);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) head_pop_o |-> head_valid_i);
 
   pop_only_left_or_unmatched :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     head_pop_o |-> head_i.unmatched || slot_left_i[head_i.slot]);
 
   starts_spaced :
-  assert property (@(posedge clk) disable iff (!rst_n) head_pop_o |=> !head_pop_o [* PERIOD - 1]);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    head_pop_o |=> !head_pop_o [* PERIOD - 1]);
 
   credit_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(credit_q) <= VEC_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) 32'(credit_q) <= VEC_DEPTH);
 
   credit_not_returned_past_depth :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     vec_credit_i |-> 32'(credit_q) < VEC_DEPTH || head_pop_o);
 
   beat_at_fixed_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) head_pop_o |-> ##LATENCY zbeat_valid_o);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    head_pop_o |-> ##LATENCY zbeat_valid_o);
+
+  // $past reaches LATENCY edges back, so no beat is allowed until that many edges have passed
+  // since reset
+  logic [$clog2(LATENCY + 1)-1:0] edges_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) edges_q <= '0;
+    else if (32'(edges_q) < LATENCY) edges_q <= edges_q + 1'b1;
+  end
 
   beat_only_after_start :
-  assert property (@(posedge clk) disable iff (!rst_n) zbeat_valid_o |-> $past(
-      head_pop_o, LATENCY
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    zbeat_valid_o |-> 32'(edges_q) >= LATENCY && $past(head_pop_o, LATENCY));
 
   reads_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) q_rd_en_o |-> 32'(issue_meta.slot) < SLOTS);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    q_rd_en_o |-> 32'(issue_meta.slot) < SLOTS);
 
   settings_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) info_valid_i |-> 32'(info_i.slot) < SLOTS);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    info_valid_i |-> 32'(info_i.slot) < SLOTS);
 
   shift_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     head_pop_o && !head_meta.zero |-> head_meta.zshift != '0);
 
   zero_beat_not_counted :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     zsat_add_o |-> !zbeat_o.unmatched && zbeat_o.data != '0);
 
   quiet_in_reset :

@@ -553,6 +553,14 @@ module nks_qrd_form
 
 `ifndef SYNTHESIS
 
+  // checks start at the first edge after reset, since the clock may stand still through it
+  logic checks_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) checks_on_q <= 1'b0;
+    else checks_on_q <= 1'b1;
+  end
+
   logic [BEAT_W:0] beats_seen_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -562,28 +570,31 @@ module nks_qrd_form
   end
 
   start_only_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) start_i |-> !running_q && !cbeat_valid_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    start_i |-> !running_q && !cbeat_valid_q);
 
   record_held_while_running :
-  assert property (@(posedge clk) disable iff (!rst_n) running_q |-> $stable(rec_i));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    running_q |-> $stable(rec_i));
 
   first_beat_at_fixed_latency :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     start_i |-> ##(LOAD_FIRST + 1) cbeat_valid_o && info_valid_o && obeat_valid_o);
 
   beats_consecutive :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     cbeat_valid_o && !cbeat_o.last |=> cbeat_valid_o);
 
   last_on_last_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     cbeat_valid_o |-> cbeat_o.last == (beats_seen_q == (BEAT_W + 1)'(DET_BEATS - 1)));
 
   q_rows_before_packet :
-  assert property (@(posedge clk) disable iff (!rst_n) q_wr_en_o |-> !cbeat_valid_o);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    q_wr_en_o |-> !cbeat_valid_o);
 
   counters_with_first_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     rank_add_o != '0 || clamp_add_o |-> info_valid_o && !info_o.fault);
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_entry_check
@@ -591,7 +602,7 @@ module nks_qrd_form
     assign rounded = e3_scaled[lane] >>> ROUND_SHIFT;
 
     entry_fits :
-    assert property (@(posedge clk) disable iff (!rst_n) running_q && in_phase(
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) running_q && in_phase(
         phase_q, E3_FIRST, DET_R_BEATS
     ) |-> rounded >= -(prod_t'(1) <<< (OUT_W - 1)) && rounded < (prod_t'(1) <<< (OUT_W - 1)));
   end
@@ -601,7 +612,7 @@ module nks_qrd_form
       && !obeat_valid_o);
 
   source_read_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) running_q && in_phase(
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) running_q && in_phase(
       phase_q, OPERAND_FIRST, DET_R_BEATS
   ) |-> (32'(operand_beat) + 1) * LANES <= SOURCES);
 
@@ -616,12 +627,12 @@ module nks_qrd_form
   // the steps already leave unused Q entries at zero
   for (genvar p = 0; p < LAYERS; p++) begin : g_qrow_zero_check
     q_row_zero_off_context :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
       running_q && (!active[p] || rec_i.deficient[p]) |-> rec_i.qrows[p] == '0);
 
     for (genvar a = 0; a < ANTENNAS; a++) begin : g_antenna
       q_entry_zero_off_antenna :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
         running_q && !antenna_used[a] |-> rec_i.qrows[p][a] == '0);
     end
   end

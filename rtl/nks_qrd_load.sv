@@ -702,6 +702,14 @@ module nks_qrd_load
 
 `ifndef SYNTHESIS
 
+  // checks start at the first edge after reset, since the clock may stand still through it
+  logic checks_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) checks_on_q <= 1'b0;
+    else checks_on_q <= 1'b1;
+  end
+
   quiet_in_reset :
   assert property (@(posedge clk) !rst_n |-> !chan_tready_o);
 
@@ -712,50 +720,59 @@ module nks_qrd_load
   assign chan_stall = chan_tvalid_i && !chan_tready_o;
 
   channel_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) chan_stall |=> chan_tvalid_i);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    chan_stall |=> chan_tvalid_i);
 
   channel_data_held :
-  assert property (@(posedge clk) disable iff (!rst_n) chan_stall |=> $stable(chan_beat));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    chan_stall |=> $stable(chan_beat));
 
   alloc_only_when_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid_o |-> alloc_ready_i);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    alloc_valid_o |-> alloc_ready_i);
 
   start_into_free_buffer :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> !occupied_q[wr_q]);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) start |-> !occupied_q[wr_q]);
 
   loading_buffer_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     take && !first |-> occupied_q[wr_q] && !complete_q[wr_q]);
 
   complete_only_occupied :
-  assert property (@(posedge clk) disable iff (!rst_n) (complete_q & ~occupied_q) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    (complete_q & ~occupied_q) == '0);
 
   finish_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     f6_valid_q |-> occupied_q[f6_buf_q] && !complete_q[f6_buf_q]);
 
   noise_result_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) rsq_valid == rsq_pending_q[RSQ_LATENCY-1]);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    rsq_valid == rsq_pending_q[RSQ_LATENCY-1]);
 
   admission_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) admit |=> !admit [* WINDOW - 1]);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    admit |=> !admit [* WINDOW - 1]);
 
   context_credit_bounds :
-  assert property (@(posedge clk) disable iff (!rst_n) ctx_credits_q <= CREDIT_W'(CTX_DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    ctx_credits_q <= CREDIT_W'(CTX_DEPTH));
 
   order_credit_bounds :
-  assert property (@(posedge clk) disable iff (!rst_n) ord_credits_q <= ORDER_W'(ORDER_DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    ord_credits_q <= ORDER_W'(ORDER_DEPTH));
 
   no_context_credit_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     ctx_credit_i && !admit |-> ctx_credits_q < CREDIT_W'(CTX_DEPTH));
 
   no_order_credit_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     ord_credit_i && !admit |-> ord_credits_q < ORDER_W'(ORDER_DEPTH));
 
   header_error_on_first_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) header_err_o |-> s1_beat_q == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    header_err_o |-> s1_beat_q == '0);
 
   // the noise of a whole packet is in its buffer before the finishing stages read it
   logic [BUFFERS-1:0] noise_ready_q;
@@ -772,7 +789,7 @@ module nks_qrd_load
   end
 
   noise_ready_when_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     f1_valid && !fault_q[f1_buf] |-> noise_ready_q[f1_buf]);
 
   // working values of an admitted context
@@ -804,14 +821,16 @@ module nks_qrd_load
     assign scaled = within_scale(rec_o.cols[l].comp);
 
     norm_is_column_energy :
-    assert property (@(posedge clk) disable iff (!rst_n) admit && live_cols[l] |-> energy_matches);
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+      admit && live_cols[l] |-> energy_matches);
 
     column_within_scale :
-    assert property (@(posedge clk) disable iff (!rst_n) admit && live_cols[l] |-> scaled);
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+      admit && live_cols[l] |-> scaled);
 
     for (genvar a = 0; a < ANTENNAS; a++) begin : g_antenna
       h_zero_off_antenna :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
         admit && {1'b0, rec_o.desc.antennas} <= (ANT_W + 1)'(a) |-> rec_o.cols[l].comp[a] == '0);
     end
   end
@@ -823,12 +842,12 @@ module nks_qrd_load
     assign ends = packet_end && wr_q == buf_t'(b);
 
     fixed_load_latency :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
       ends |-> !complete_q[b] [* LOAD_LATENCY] ##1 complete_q[b]);
   end
 
   d0_not_truncated :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     f3_valid_q && f3_use_d0_q && !fault_q[f3_buf_q] |-> (f3_scaled >> HALF_W) == '0);
 
 `endif

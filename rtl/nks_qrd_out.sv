@@ -300,6 +300,14 @@ module nks_qrd_out
 
 `ifndef SYNTHESIS
 
+  // checks start at the first edge after reset, since the clock may stand still through it
+  logic checks_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) checks_on_q <= 1'b0;
+    else checks_on_q <= 1'b1;
+  end
+
   if ((1 << CTX_PTR_W) != CONTEXT_ENTRIES || (1 << VEC_PTR_W) != VECTOR_ENTRIES
       || (1 << ORD_PTR_W) != ORDER_ENTRIES)
   begin : g_depth_check
@@ -329,42 +337,46 @@ module nks_qrd_out
   assign ord_stall = ord_tvalid && !ord_tready;
 
   ctx_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) ctx_stall |=> ctx_tvalid);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) ctx_stall |=> ctx_tvalid);
 
   ctx_data_held :
-  assert property (@(posedge clk) disable iff (!rst_n) ctx_stall |=> $stable(ctx_word));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    ctx_stall |=> $stable(ctx_word));
 
   vec_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) vec_stall |=> vec_tvalid);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) vec_stall |=> vec_tvalid);
 
   vec_data_held :
-  assert property (@(posedge clk) disable iff (!rst_n) vec_stall |=> $stable(vec_word));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    vec_stall |=> $stable(vec_word));
 
   ord_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) ord_stall |=> ord_tvalid);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) ord_stall |=> ord_tvalid);
 
   ord_data_held :
-  assert property (@(posedge clk) disable iff (!rst_n) ord_stall |=> $stable(ord_tdata));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    ord_stall |=> $stable(ord_tdata));
 
   // admission and apply take credits first, so no buffer overflows
   ctx_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     cbeat_valid_i |-> ctx_count_q + CTX_COUNT_W'(ctx_tvalid) < CTX_COUNT_W'(CONTEXT_ENTRIES));
 
   vec_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     zbeat_valid_i |-> vec_count_q + VEC_COUNT_W'(vec_tvalid) < VEC_COUNT_W'(VECTOR_ENTRIES));
 
   ord_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     obeat_valid_i |-> ord_count_q + ORD_COUNT_W'(ord_tvalid) < ORD_COUNT_W'(ORDER_ENTRIES));
 
   barrier_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     barrier_valid_i |-> barrier_count_q < BARRIER_COUNT_W'(BARRIER_DEPTH));
 
   barrier_pop_only_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) barrier_pop |-> barrier_count_q != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    barrier_pop |-> barrier_count_q != '0);
 
   // packets arrive whole and in order
   logic [SLOT_W-1:0] write_slot_q;
@@ -387,26 +399,26 @@ module nks_qrd_out
   end
 
   packet_length :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     cbeat_valid_i |-> cbeat_i.last == (ctx_wr_beat_q == LAST_BEAT));
 
   packet_one_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     cbeat_valid_i && ctx_wr_beat_q != '0 |-> cbeat_i.slot == write_slot_q
         && cbeat_i.seq == write_seq_q);
 
   packet_in_sequence :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     cbeat_valid_i && ctx_wr_beat_q == '0 && packets_q != '0
         |-> cbeat_i.seq == write_seq_q + 1'b1);
 
   packet_queue_bounds :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     packets_q <= (PACKET_PTR_W + 1)'(RING_SLOTS));
 
   // barriers lie within one ring of slots of the packet they are compared with
   barrier_near_packet :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     ctx_count_q != '0 && ctx_rd_beat_q == '0 && barrier_count_q != '0
         |-> seq_ahead <= SEQ_W'(RING_SLOTS) || seq_ahead >= SEQ_W'(-RING_SLOTS));
 
@@ -428,17 +440,20 @@ module nks_qrd_out
   assign port_ahead = port_seq_q - barrier_q[barrier_rd_q];
 
   first_beat_after_barrier :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     ctx_beat && port_first_q && barrier_count_q != '0 |-> port_ahead[SEQ_W-1]);
 
   ctx_credit_after_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) ctx_credit_o == $past(ctx_beat));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    ctx_credit_o == $past(ctx_beat));
 
   vec_credit_after_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) vec_credit_o == $past(vec_beat));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    vec_credit_o == $past(vec_beat));
 
   ord_credit_after_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) ord_credit_o == $past(ord_beat));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    ord_credit_o == $past(ord_beat));
 
 `endif
 

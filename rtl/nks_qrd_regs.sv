@@ -193,6 +193,14 @@ module nks_qrd_regs
 
 `ifndef SYNTHESIS
 
+  // checks start at the first edge after reset, since the clock may stand still through it
+  logic checks_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) checks_on_q <= 1'b0;
+    else checks_on_q <= 1'b1;
+  end
+
   if (LAYERS > 15 || ANTENNAS > 15 || SLOTS > 15 || CTX_DEPTH > 127 || VEC_DEPTH > 31)
   begin : g_field_check
     $error("BUILD or STATUS fields too narrow for the configuration");
@@ -202,27 +210,27 @@ module nks_qrd_regs
   assert property (@(posedge clk) !rst_n |-> !pready);
 
   ready_after_first_edge :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> pready);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) $past(rst_n) |-> pready);
 
   error_only_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) pslverr |-> psel && penable);
 
   no_write_on_error :
-  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> !write);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) pslverr |-> !write);
 
   for (genvar b = 0; b < ERR_COUNT; b++) begin : g_err_check
     fault_sets_error :
-    assert property (@(posedge clk) disable iff (!rst_n) err_set_i[b] |=> err_q[b]);
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) err_set_i[b] |=> err_q[b]);
   end
 
   irq_matches_status :
-  assert property (@(posedge clk) disable iff (!rst_n) irq_o == |(err_q & mask_q));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) irq_o == |(err_q & mask_q));
 
   rank_add_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) rank_add_i <= 3'(LAYERS));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) rank_add_i <= 3'(LAYERS));
 
   counters_saturate :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     !count_clear && rank_q == COUNT_MAX |=> rank_q == COUNT_MAX);
 
   logic [3*COUNT_W-1:0] counts;
@@ -232,10 +240,11 @@ module nks_qrd_regs
   assign events = {COUNT_W'(rank_add_i), COUNT_W'(zsat_add_i), COUNT_W'(clamp_add_i)};
 
   clear_keeps_event :
-  assert property (@(posedge clk) disable iff (!rst_n) count_clear |=> counts == $past(events));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    count_clear |=> counts == $past(events));
 
   status_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     free_slots_i <= 4'(SLOTS) && ctx_free_i <= 7'(CTX_DEPTH) && vec_free_i <= 5'(VEC_DEPTH));
 
   logic [APB_ADDR_W+36:0] request;
@@ -248,15 +257,14 @@ module nks_qrd_regs
   assign wait_state = psel && penable && !pready;
 
   access_follows_setup :
-  assert property (@(posedge clk) disable iff (!rst_n) setup |=> psel && penable);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) setup |=> psel && penable);
 
   request_held :
-  assert property (@(posedge clk) disable iff (!rst_n) setup |=> $stable(request));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) setup |=> $stable(request));
 
   access_held_in_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) wait_state |=> psel && penable && $stable(
-      request
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    wait_state |=> psel && penable && $stable(request));
 
 `endif
 

@@ -229,6 +229,14 @@ module nks_qrd_ring
 
 `ifndef SYNTHESIS
 
+  // checks start at the first edge after reset, since the clock may stand still through it
+  logic checks_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) checks_on_q <= 1'b0;
+    else checks_on_q <= 1'b1;
+  end
+
   if (RX_DEPTH != 2) begin : g_depth_check
     $error("the receive buffer is written as two entries");
   end
@@ -244,31 +252,35 @@ module nks_qrd_ring
   assign rx_stall = rx_tvalid_i && !rx_tready_o;
 
   rx_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_stall |=> rx_tvalid_i);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) rx_stall |=> rx_tvalid_i);
 
   rx_data_held :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_stall |=> $stable(rx_beat));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    rx_stall |=> $stable(rx_beat));
 
   // allocation and slot bookkeeping
   alloc_only_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid_i |-> alloc_ready_o);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    alloc_valid_i |-> alloc_ready_o);
 
   open_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) open_count <= SLOT_COUNT_W'(OPEN_LIMIT));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    open_count <= SLOT_COUNT_W'(OPEN_LIMIT));
 
   open_only_allocated :
-  assert property (@(posedge clk) disable iff (!rst_n) (open_q & ~allocated_q) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    (open_q & ~allocated_q) == '0);
 
   left_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     left_valid_i |-> allocated_q[left_slot_i] && !left_q[left_slot_i]);
 
   zdone_only_pending :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     zdone_valid_i |-> 32'(zdone_slot_i) < RING_SLOTS && pending_q[zdone_slot_i] != '0);
 
   pointer_in_ring :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     alloc_ptr_q <= LAST_SLOT && oldest_q <= LAST_SLOT);
 
   // the open run ends at the allocation pointer
@@ -276,56 +288,61 @@ module nks_qrd_ring
   assign run_end = {1'b0, oldest_q} + (SLOT_W + 1)'(open_count);
 
   open_run_reaches_pointer :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     (run_end >= (SLOT_W + 1)'(RING_SLOTS) ? run_end - (SLOT_W + 1)'(RING_SLOTS) : run_end)
         == {1'b0, alloc_ptr_q});
 
   for (genvar s = 0; s < RING_SLOTS; s++) begin : g_slot_check
     open_run_contiguous :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
       open_q[s] && SLOT_W'(s) != oldest_q |-> open_q[s == 0 ? RING_SLOTS - 1 : s - 1]);
 
     free_slot_idle :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
       !allocated_q[s] |-> pending_q[s] == '0 && !open_q[s]);
 
     pending_in_range :
-    assert property (@(posedge clk) disable iff (!rst_n) pending_q[s] <= PENDING_W'(PENDING_MAX));
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+      pending_q[s] <= PENDING_W'(PENDING_MAX));
   end
 
   // binding rules
   bind_matches_tag :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     push && found |-> open_q[target] && tag_q[target] == rx_tuser_i);
 
   unmatched_has_no_open_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) push && !found |-> match == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    push && !found |-> match == '0);
 
   stale_closes_oldest :
-  assert property (@(posedge clk) disable iff (!rst_n) stale_err_o |-> closing[oldest_q]);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    stale_err_o |-> closing[oldest_q]);
 
   no_younger_close_than_target :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     push && found |-> (closing & ~older) == (rx_tlast_i ? RING_SLOTS'(1) << target : '0));
 
   // receive buffer
   no_push_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> !filled_q[RX_DEPTH-1]);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    push |-> !filled_q[RX_DEPTH-1]);
 
   no_pop_when_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) head_pop_i |-> filled_q[0]);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) head_pop_i |-> filled_q[0]);
 
   buffer_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) filled_q[1] |-> filled_q[0]);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) filled_q[1] |-> filled_q[0]);
 
   logic head_wait;
   assign head_wait = head_valid_o && !head_pop_i;
 
   head_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) head_wait |=> head_valid_o);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) head_wait |=> head_valid_o);
 
   head_data_held :
-  assert property (@(posedge clk) disable iff (!rst_n) head_wait |=> $stable(head_o));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    head_wait |=> $stable(head_o));
 
 `endif
 

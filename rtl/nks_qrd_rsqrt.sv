@@ -157,12 +157,12 @@ module nks_qrd_rsqrt
 
 `ifndef SYNTHESIS
     a_t_fits :
-    assert property (@(posedge clk) disable iff (!rst_n) valid_q[FIRST+1] |-> square[RSQ_W+RSQ_W:16+T_W] == '0);
+    assert property (@(posedge clk) valid_q[FIRST+1] |-> square[RSQ_W+RSQ_W:16+T_W] == '0);
     a_v_fits :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk)
         valid_q[FIRST+3] |-> v_wide > 0 && v_wide < (V_ACC_W'(1) << V_W));
     a_y_fits :
-    assert property (@(posedge clk) disable iff (!rst_n) valid_q[FIRST+5] |-> yv[RSQ_W+RSQ_W:17+RSQ_W] == '0);
+    assert property (@(posedge clk) valid_q[FIRST+5] |-> yv[RSQ_W+RSQ_W:17+RSQ_W] == '0);
 `endif
   end
 
@@ -176,10 +176,18 @@ module nks_qrd_rsqrt
     $error("nks_qrd_rsqrt: %0d stages against RSQ_LATENCY %0d", LAST_STAGE, RSQ_LATENCY);
   end
 
+  // checks start at the first edge after reset, since the clock may stand still through it
+  logic checks_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) checks_on_q <= 1'b0;
+    else checks_on_q <= 1'b1;
+  end
+
   default clocking cb @(posedge clk);
   endclocking
   logic in_reset;
-  assign in_reset = !rst_n;
+  assign in_reset = !rst_n || !checks_on_q;
   default disable iff (in_reset);
 
   a_mant_range :

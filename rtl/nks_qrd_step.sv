@@ -521,23 +521,23 @@ module nks_qrd_step
 
 `ifndef SYNTHESIS
     a_fresh_range :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk)
         lane_on_q[lane] && mode_c_q == LANE_UPDATE |-> nks_qrd_comp_t'(val_t'(fresh_re)) == fresh_re
         && nks_qrd_comp_t'(val_t'(fresh_im)) == fresh_im
         && acc_t'(fresh_re) == acc_t'(hold_q.re) - (sum_q[0] >>> QF)
         && acc_t'(fresh_im) == acc_t'(hold_q.im) - (sum_q[1] >>> QF));
     a_coef_range :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk)
         lane_working && at_coef |-> acc_t'(coef_re) == ((dot_q[0] >>> (rsq_exp - 1'b1)) + acc_t'(1)) >>> 1
         && acc_t'(coef_im) == ((dot_q[1] >>> (rsq_exp - 1'b1)) + acc_t'(1)) >>> 1);
     a_r_range :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk)
         lane_on_q[lane] && mode_c_q == LANE_COEF |-> acc_t'(nks_qrd_r_t'(sum_q[0] >>> QF)) == sum_q[0] >>> QF
         && acc_t'(nks_qrd_r_t'(sum_q[1] >>> QF)) == sum_q[1] >>> QF);
     a_norm_range :
-    assert property (@(posedge clk) disable iff (!rst_n) lane_working && at_copy |-> norm_q[ACC_W-1:NW] == '0);
+    assert property (@(posedge clk) lane_working && at_copy |-> norm_q[ACC_W-1:NW] == '0);
     a_data_range :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk)
         lane_working && dot_issue |-> nks_qrd_comp_t'(val_t'(lane_data.re)) == lane_data.re
         && nks_qrd_comp_t'(val_t'(lane_data.im)) == lane_data.im);
 `endif
@@ -606,10 +606,18 @@ module nks_qrd_step
     $error("nks_qrd_step: POSITION %0d outside the build", POSITION);
   end
 
+  // checks start at the first edge after reset, since the clock may stand still through it
+  logic checks_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) checks_on_q <= 1'b0;
+    else checks_on_q <= 1'b1;
+  end
+
   default clocking cb @(posedge clk);
   endclocking
   logic in_reset;
-  assign in_reset = !rst_n;
+  assign in_reset = !rst_n || !checks_on_q;
   default disable iff (in_reset);
 
   a_start_spacing :

@@ -309,23 +309,33 @@ module nks_qrd_top
 
 `ifndef SYNTHESIS
 
+  // checks start at the first edge after reset, since the clock may stand still through it
+  logic checks_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) checks_on_q <= 1'b0;
+    else checks_on_q <= 1'b1;
+  end
+
   quiet_in_reset :
   assert property (@(posedge clk)
     !rst_n |-> !chan_tready && !rx_tready && !ctx_tvalid && !vec_tvalid && !ord_tvalid && !pready);
 
   allocation_takes_ready_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> alloc_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) alloc_valid |-> alloc_ready);
 
   q_rows_not_read_while_written :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     q_wr_en && q_rd_en |-> q_wr_addr != q_rd_addr);
 
   q_read_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) q_rd_en |-> 32'(q_rd_addr) < Q_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    q_rd_en |-> 32'(q_rd_addr) < Q_DEPTH);
 
   // a context in the loader or a step always holds its ring slot
   context_held_with_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) load_busy || |step_busy |-> ring_busy);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    load_busy || |step_busy |-> ring_busy);
 
 `endif
 
