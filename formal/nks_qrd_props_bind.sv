@@ -203,73 +203,83 @@ module nks_qrd_ring_props
     end
   end
 
+  // checks start at the first edge after reset, since the clock may stand still through it
+  logic checks_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) checks_on_q <= 1'b0;
+    else checks_on_q <= 1'b1;
+  end
+
   // ownership
   ring_alloc_ready_by_rule :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_ready_o == expected_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    alloc_ready_o == expected_ready);
 
   ring_alloc_in_ring_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     alloc_slot_o == next_slot_q && alloc_seq_o == allocations_q[SEQ_W-1:0]);
 
   ring_alloc_only_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     alloc_valid_i |-> !shadow_allocated_q[alloc_slot_o]);
 
   ring_open_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) open_count <= OPEN_W'(OPEN_LIMIT));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    open_count <= OPEN_W'(OPEN_LIMIT));
 
   ring_states_follow_rules :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     allocated_q == shadow_allocated_q && open_q == shadow_open_q
         && (left_q & shadow_allocated_q) == shadow_left_q
         && (slot_left_o & shadow_allocated_q) == shadow_left_q);
 
   ring_free_slot_count :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(free_slots_o) == RING_SLOTS - $countones(
-      shadow_allocated_q
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    32'(free_slots_o) == RING_SLOTS - $countones(shadow_allocated_q));
 
   ring_bind_only_open :
-  assert property (@(posedge clk) disable iff (!rst_n) push && found |-> shadow_open_q[target]);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    push && found |-> shadow_open_q[target]);
 
   ring_started_slot_owned :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     head_pop_i && !head_o.unmatched |-> shadow_allocated_q[head_o.slot]);
 
   ring_zdone_only_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     zdone_valid_i |-> 32'(zdone_slot_i) < RING_SLOTS && bound_q[zdone_slot_i] != '0);
 
   for (genvar s = 0; s < RING_SLOTS; s++) begin : g_slot
     ring_outstanding_count :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
       NUMBER_W'(pending_q[s]) == bound_q[s] && bound_q[s] <= NUMBER_W'(PENDING_MAX));
   end
 
   // binding
   ring_rx_ready_by_rule :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     rx_tready_o == (enable_i && shadow_open_q != '0 && 32'(queued_count_q) < RX_DEPTH));
 
   ring_bind_by_rules :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     push |-> found == expected_found && (!found || target == expected_target));
 
   ring_errors_by_rules :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     unmatched_err_o == (push && !expected_found) && barrier_valid_o == (push && !expected_found)
         && stale_err_o == (push && expected_stale));
 
   ring_barrier_number :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     barrier_valid_o |-> barrier_seq_o == allocations_q[SEQ_W-1:0]);
 
   ring_stale_closes_older :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     push && expected_found |-> closing == close_set);
 
   ring_head_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     head_valid_o == (queued_count_q != '0) && (!head_valid_o || head_o == queued_q[0]));
 
 endmodule
@@ -499,33 +509,40 @@ module nks_qrd_out_props
     end
   end
 
+  logic checks_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) checks_on_q <= 1'b0;
+    else checks_on_q <= 1'b1;
+  end
+
   // order: each beat leaves once, in the order written
   out_ctx_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     ctx_tvalid |-> ctx_read <= ctx_written_q
         && {ctx_tdata, ctx_tlast} == ctx_shadow_q[(ctx_read-1)%CONTEXT_ENTRIES]
         && ctx_tlast == (port_beat == NUMBER_W'(PACKET_BEATS - 1)));
 
   out_vec_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     vec_tvalid |-> vec_read <= vec_written_q
         && {vec_unmatched, vec_tdata, vec_tuser, vec_tlast}
         == vec_shadow_q[(vec_read-1)%VECTOR_ENTRIES]);
 
   out_ord_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     ord_tvalid |-> ord_read <= ord_written_q
         && ord_tdata == ord_shadow_q[(ord_read-1)%ORDER_ENTRIES]);
 
   out_occupancy :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     NUMBER_W'(ctx_count_q) == ctx_written_q - ctx_read
         && NUMBER_W'(vec_count_q) == vec_written_q - vec_read
         && NUMBER_W'(ord_count_q) == ord_written_q - ord_read);
 
   // no buffer overflows under the credit rules
   out_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     (!cbeat_valid_i || 32'(ctx_count_q) + 32'(ctx_tvalid) < CONTEXT_ENTRIES)
         && (!zbeat_valid_i || 32'(vec_count_q) + 32'(vec_tvalid) < VECTOR_ENTRIES)
         && (!obeat_valid_i || 32'(ord_count_q) + 32'(ord_tvalid) < ORDER_ENTRIES)
@@ -533,16 +550,16 @@ module nks_qrd_out_props
 
   // credits and departures follow their beats by a cycle
   out_credits_after_beats :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     ctx_credit_o == ctx_taken_q && vec_credit_o == vec_taken_q && ord_credit_o == ord_taken_q);
 
   out_left_after_last_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     left_valid_o == left_due_q && (!left_valid_o || left_slot_o == left_due_slot_q));
 
   // stalled beats hold their data
   out_stalled_ctx_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     ctx_tvalid && !ctx_tready |=> ctx_tvalid && $stable(
       ctx_tdata
   ) && $stable(
@@ -550,7 +567,7 @@ module nks_qrd_out_props
   ));
 
   out_stalled_vec_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     vec_tvalid && !vec_tready |=> vec_tvalid && $stable(
       vec_tdata
   ) && $stable(
@@ -560,28 +577,28 @@ module nks_qrd_out_props
   ));
 
   out_stalled_ord_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     ord_tvalid && !ord_tready |=> ord_tvalid && $stable(
       ord_tdata
   ));
 
   // a waiting beat is presented once the port is free, unless rule 3 holds a first beat
   out_waiting_ctx_presented :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     ctx_written_q != ctx_read && (ctx_tready || !ctx_tvalid) && !held |=> ctx_new);
 
   out_waiting_vec_presented :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     vec_written_q != vec_read && (vec_tready || !vec_tvalid) |=> vec_new);
 
   out_waiting_ord_presented :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     ord_written_q != ord_read && (ord_tready || !ord_tvalid) |=> ord_new);
 
   // rule 3: a first beat is taken no earlier than the edge that takes every unmatched vector
   // whose barrier is at or before its packet
   out_first_beat_after_barrier :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     ctx_taken && port_beat == '0 |-> !barrier_after_port);
 
   out_quiet_in_reset :
@@ -707,32 +724,39 @@ module nks_qrd_top_props
     end
   end
 
+  logic checks_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) checks_on_q <= 1'b0;
+    else checks_on_q <= 1'b1;
+  end
+
   // rule 1: packets in allocation order, vectors in handshake order, one output per input
   top_packets_in_allocation_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     ctx_tvalid && ctx_first_q |-> packets_started_q < allocations_q
         && ctx_tag == context_tag_q[packets_started_q%CONTEXT_QUEUE]);
 
   top_vectors_in_handshake_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     vec_tvalid |-> accepted_q < pushed_q && vec_tuser == vector_tag_q[accepted_q%VECTOR_QUEUE]
         && vec_tlast == vector_last_q[accepted_q%VECTOR_QUEUE]);
 
   top_vectors_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     pushed_q - accepted_q <= NUMBER_W'(RX_DEPTH + VEC_DEPTH) && accepted_q <= started_q
         && started_q <= pushed_q);
 
   // rule 2: a bound vector leaves only after the last beat of its context's packet
   top_vector_after_its_context :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     vec_taken && !vector_unmatched_q[accepted_q%VECTOR_QUEUE]
         |-> vector_context_q[accepted_q%VECTOR_QUEUE] < packets_left_q);
 
   // rule 3: a packet allocated with or after an unmatched vector's handshake starts no earlier
   // than the edge that takes the vector
   top_context_after_unmatched_vector :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     ctx_taken && ctx_first_q |-> !barrier_blocks);
 
 endmodule
