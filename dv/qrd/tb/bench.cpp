@@ -204,13 +204,7 @@ void Bench::restart_streams() {
   quiet_cycles_ = 0;
 }
 
-void Bench::start_reset(int cycles, bool apb_setup) {
-  top_->rst_n = 0;
-  top_->chan_tvalid = 0;
-  top_->rx_tvalid = 0;
-  top_->psel = 0;
-  top_->penable = 0;
-  top_->eval();
+void Bench::clear_for_reset() {
   in_reset_ = true;
   ++resets;
   model.reset();
@@ -238,17 +232,31 @@ void Bench::start_reset(int cycles, bool apb_setup) {
   irq_allowed_before_ = 0;
   first_channel_edge = -1;
   first_rx_edge = -1;
+}
 
-  // the ports must ignore whatever the upstream offers in reset
+// the ports must ignore whatever the upstream offers in reset
+void Bench::scramble_inputs() {
+  top_->chan_tvalid = rng() & 1;
+  top_->chan_tdata = rng();
+  top_->chan_tlast = rng() & 1;
+  top_->rx_tvalid = rng() & 1;
+  top_->rx_tuser = rng() & 0xFF;
+  top_->ctx_tready = rng() & 1;
+  top_->vec_tready = rng() & 1;
+  top_->ord_tready = rng() & 1;
+}
+
+void Bench::start_reset(int cycles, bool apb_setup) {
+  top_->rst_n = 0;
+  top_->chan_tvalid = 0;
+  top_->rx_tvalid = 0;
+  top_->psel = 0;
+  top_->penable = 0;
+  top_->eval();
+  clear_for_reset();
+
   for (int count = 0; count < cycles; ++count) {
-    top_->chan_tvalid = rng() & 1;
-    top_->chan_tdata = rng();
-    top_->chan_tlast = rng() & 1;
-    top_->rx_tvalid = rng() & 1;
-    top_->rx_tuser = rng() & 0xFF;
-    top_->ctx_tready = rng() & 1;
-    top_->vec_tready = rng() & 1;
-    top_->ord_tready = rng() & 1;
+    scramble_inputs();
     if (apb_setup && count == cycles - 1) {
       // the setup phase ends at the last edge in reset, so the access phase spans E0
       apb_state_ = ApbState::kSetup;
@@ -289,12 +297,59 @@ ApbResult Bench::reset_with_access(int cycles, bool write, uint32_t addr, uint32
   top_->eval();
   release_cycle_ = cycle_;
   drive();
+  return finish_release_access();
+}
+
+ApbResult Bench::finish_release_access() {
   for (int count = 0; count < 4 && !apb_result_.done; ++count) step();
   apb_against_model_ = true;
   check(apb_result_.done, "APB access started around reset never completed");
   ApbResult result = apb_result_;
   apb_result_ = ApbResult();
   return result;
+}
+
+ApbResult Bench::reset_with_stopped_clock(int periods, bool write, uint32_t addr, uint32_t data) {
+  // At power-up rst_n falls at time zero, before any time has passed. A
+  // two-state model runs its asynchronous reset only on that falling edge,
+  // which a four-state simulator takes from rst_n leaving X.
+  bool power_up = cycle_ == 0 && context_->time() == 0;
+  // rst_n falls with clk, or half a period later
+  top_->clk = 0;
+  if (!power_up && (rng() & 1)) settle_eval();
+  top_->rst_n = 0;
+  top_->chan_tvalid = 0;
+  top_->rx_tvalid = 0;
+  top_->psel = 0;
+  top_->penable = 0;
+  top_->eval();
+  clear_for_reset();
+  apb_write_ = write;
+  apb_addr_ = addr & 0xFFC;
+  apb_data_ = data;
+  apb_strb_ = write ? 0xF : 0;
+
+  // clock held low with no edge
+  for (int half = 0; half < 2 * periods; ++half) {
+    scramble_inputs();
+    settle_eval();
+    if (top_->chan_tready || top_->rx_tready || top_->ctx_tvalid || top_->vec_tvalid || top_->ord_tvalid ||
+        top_->pready) {
+      check(false, "a ready, a TVALID or pready is high in reset with the clock stopped, at time " +
+                       std::to_string(context_->time()));
+    }
+  }
+
+  // release while clk is low, with an access set up at E0
+  top_->chan_tvalid = 0;
+  top_->rx_tvalid = 0;
+  top_->rst_n = 1;
+  top_->eval();
+  release_cycle_ = cycle_;
+  apb_against_model_ = false;
+  apb_queued_ = true;
+  drive();
+  return finish_release_access();
 }
 
 // clocking

@@ -131,6 +131,9 @@ class Bench {
   void reset(int cycles);
   // the same with an APB access whose access phase spans E0, or whose setup phase ends at E0
   ApbResult reset_with_access(int cycles, bool write, uint32_t addr, uint32_t data, bool spanning);
+  // rst_n low and released with clk held low for `periods` periods and no edge in
+  // between, from time zero when called first, and an APB access set up at E0
+  ApbResult reset_with_stopped_clock(int periods, bool write, uint32_t addr, uint32_t data);
   void step();
   void run(long cycles);
   // until every item is sent and every expected output has left
@@ -199,7 +202,10 @@ class Bench {
   void on_apb(uint32_t prdata, bool pslverr);
   void watch_valids();
   void restart_streams();
+  void clear_for_reset();
+  void scramble_inputs();
   void start_reset(int cycles, bool apb_setup);
+  ApbResult finish_release_access();
 
   std::unique_ptr<Vnks_qrd_top> top_;
   std::unique_ptr<VerilatedVcdC> trace_;
