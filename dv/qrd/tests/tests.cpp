@@ -449,6 +449,106 @@ void reset_traffic(Bench* bench, const Options& options) {
   finish(bench, true);
 }
 
+// since the last reset every output has carried a beat, and a context and a
+// vector are still inside the block
+bool beats_in_flight(const Bench& bench) {
+  bool context_left = false;
+  bool order_left = false;
+  bool context_inside = false;
+  for (const ContextRecord& record : bench.contexts) {
+    context_left = context_left || record.last_out >= 0;
+    order_left = order_left || record.ord_out >= 0;
+    context_inside = context_inside || record.last_out < 0 || record.ord_out < 0;
+  }
+  bool vector_left = false;
+  bool vector_inside = false;
+  for (const VectorRecord& record : bench.vectors) {
+    vector_left = vector_left || record.out >= 0;
+    vector_inside = vector_inside || record.out < 0;
+  }
+  return context_left && order_left && vector_left && context_inside && vector_inside;
+}
+
+// Reset held with the clock stopped, first from time zero and then in
+// mid-traffic, alternately with beats in flight and after the outputs have
+// drained. Every release is followed by an APB access set up at E0 and by
+// traffic checked against the model.
+void reset_stopped_clock(Bench* bench, const Options& options) {
+  traffic_from(bench, options);
+  Plan plan(bench, spec_from(*bench, options));
+  int low = 1;
+  int high = 12;
+  options.range("vpc", &low, &high);
+  int per_round = static_cast<int>(options.number("contexts", 12));
+  int periods = static_cast<int>(options.number("stopped_periods", 3));
+  int resets = static_cast<int>(options.number("resets", 4));
+  long limit = options.number("limit", 40000);
+  Background background = background_from(options);
+  auto add_traffic = [&] {
+    for (int index = 0; index < per_round; ++index) plan.context(draw(bench, low, high));
+  };
+
+  struct Access {
+    bool write;
+    uint32_t addr;
+    uint32_t data;
+  };
+  const Access accesses[] = {{false, reg::kId, 0},      {true, reg::kLlrFrac, 0x9}, {false, reg::kErr, 0},
+                             {false, reg::kStatus, 0},  {true, reg::kIrqMask, 0xF}, {false, reg::kLlrFrac, 0},
+                             {false, reg::kCtrl, 0}};
+  std::map<uint32_t, uint32_t> reset_values;
+  for (const Register& entry : register_table(*bench)) reset_values[entry.addr] = entry.reset;
+
+  auto release = [&](int round, const std::string& form) {
+    const Access& access = accesses[round % (sizeof accesses / sizeof accesses[0])];
+    ApbResult result = bench->reset_with_stopped_clock(periods, access.write, access.addr, access.data);
+    long e0 = bench->release_edge();
+    std::string what = form + ": " + (access.write ? "write to " : "read of ") + hex32(access.addr);
+    bench->check(result.edge == e0 + 1 && !result.slverr, what + " set up at E0 completed " +
+                                                               std::to_string(result.edge - e0) + " edges after E0" +
+                                                               (result.slverr ? " with pslverr" : ""));
+    if (access.write) {
+      bool slverr = false;
+      uint32_t value = bench->apb_read(access.addr, &slverr);
+      bench->check(value == access.data, what + " at E0 + 1 reads back " + hex32(value));
+    } else {
+      bench->check(result.rdata == reset_values[access.addr],
+                   what + " at E0 + 1 gave " + hex32(result.rdata) + ", reset value " +
+                       hex32(reset_values[access.addr]));
+    }
+  };
+
+  // power-up
+  add_traffic();
+  release(0, "power-up");
+
+  for (int round = 1; round <= resets && !bench->hung(); ++round) {
+    bool in_flight = round % 2 == 1;
+    if (in_flight) {
+      add_traffic();
+      long at = bench->cycle() + draw(bench, 50, 800);
+      long stop = bench->cycle() + limit;
+      while (!(bench->cycle() >= at && beats_in_flight(*bench)) && !bench->hung() && bench->cycle() < stop &&
+             !(bench->all_sent() && !bench->outputs_pending())) {
+        bench->step();
+      }
+      bool found = beats_in_flight(*bench);
+      bench->check(found, "round " + std::to_string(round) + ": no cycle with beats in flight before the traffic ended");
+      if (!found) return;
+    } else {
+      if (!run_traffic(bench, background, limit)) return;
+      bench->run(draw(bench, 0, 4));
+      add_traffic();
+    }
+    std::printf("round %d: reset at edge %ld %s, %zu contexts and %zu vectors since the last reset\n", round,
+                bench->cycle(), in_flight ? "with beats in flight" : "after the outputs drained",
+                bench->contexts.size(), bench->vectors.size());
+    release(round, in_flight ? "reset with beats in flight" : "reset after the outputs drained");
+  }
+  run_traffic(bench, background, limit);
+  finish(bench, true);
+}
+
 // ZSAT_COUNT stops at 0xFFFF: one context whose vectors all saturate
 void counter_saturation(Bench* bench, const Options& options) {
   set_all(bench, 1.0, 1.0);
@@ -492,6 +592,7 @@ bool run_test(const std::string& name, Bench* bench, const Options& options) {
       {"regs_access", regs_access},
       {"first_cycle", first_cycle},
       {"reset_traffic", reset_traffic},
+      {"reset_stopped_clock", reset_stopped_clock},
       {"counter_saturation", counter_saturation},
       {"shape", shape_test},
       {"err_header", err_header_test},
