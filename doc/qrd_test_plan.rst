@@ -29,6 +29,14 @@ or unmatched bind, and STATUS must then read 0x0010400C. With
 ``+open_at_end=N`` the last N contexts of traffic and reset_traffic get no
 vector, for N from 0 to 8.
 
+reset_stopped_clock holds ``rst_n`` low while ``clk`` stays low with no
+rising edge for three periods (``+stopped_periods``), and releases it while
+``clk`` is still low. The first reset starts at time zero. The later ones
+alternate between a reset with beats in flight and one a few idle cycles after
+every output has drained. At time zero the harness takes ``rst_n`` from high to
+low before any time has passed, because a two-state model runs an
+asynchronous reset only on an edge of ``rst_n``.
+
 Features
 --------
 
@@ -92,6 +100,11 @@ Features
      - reset_traffic, first_cycle, regs_reset
      - reset_with_received, reset_with_loaded, reset_with_contexts,
        reset_with_vectors, reset_with_orders, apb_at_release
+   * - Reset held with the clock stopped, from time zero and in mid-traffic
+       with beats in flight or after the outputs have drained, released while
+       ``clk`` is low, then an APB access set up at E0 and checked traffic
+     - reset_stopped_clock
+     - none
    * - Enable cleared under traffic
      - traffic and reset_traffic with ``+enable_toggles``
      - none
