@@ -513,6 +513,14 @@ module nks_dmrs_despread
 
 `ifndef SYNTHESIS
 
+  // checks start at the first edge after reset, since the clock may stand still through it
+  logic checks_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) checks_on_q <= 1'b0;
+    else checks_on_q <= 1'b1;
+  end
+
   quiet_in_reset :
   assert property (@(posedge clk) !rst_n |-> !smp_tready_o);
 
@@ -523,68 +531,77 @@ module nks_dmrs_despread
   assign smp_stall = smp_tvalid_i && !smp_tready_o;
 
   sample_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) smp_stall |=> smp_tvalid_i);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) smp_stall |=> smp_tvalid_i);
 
   sample_beat_held :
-  assert property (@(posedge clk) disable iff (!rst_n) smp_stall |=> $stable(smp_beat));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) smp_stall |=> $stable(
+      smp_beat
+  ));
 
   queue_entries_contiguous :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     ((queue_valid_i >> 1) & ~queue_valid_i) == '0);
 
   take_with_prepared_job :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     take_o && !queue_job_i[0].header_fault |-> next_ready_i);
 
   pop_of_waiting_job :
-  assert property (@(posedge clk) disable iff (!rst_n) take_o || drop_o |-> queue_valid_i[0]);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    take_o || drop_o |-> queue_valid_i[0]);
 
   take_or_drop :
-  assert property (@(posedge clk) disable iff (!rst_n) !(take_o && drop_o));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) !(take_o && drop_o));
 
   record_bounds :
-  assert property (@(posedge clk) disable iff (!rst_n) records_q <= RECORD_COUNT_W'(RECORDS));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    records_q <= RECORD_COUNT_W'(RECORDS));
 
   push_with_room :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> record_room);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) push |-> record_room);
 
   admission_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     admit_valid_o |=> !admit_valid_o [* WINDOW - 1]);
 
   channel_credit_bounds :
-  assert property (@(posedge clk) disable iff (!rst_n) chan_free_q <= CREDIT_W'(CHAN_CREDITS));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    chan_free_q <= CREDIT_W'(CHAN_CREDITS));
 
   report_credit_bounds :
-  assert property (@(posedge clk) disable iff (!rst_n) report_free_q <= REPORT_W'(REPORT_DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    report_free_q <= REPORT_W'(REPORT_DEPTH));
 
   no_channel_credit_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     chan_credit_i && !(admit && takes_credit) |-> chan_free_q < CREDIT_W'(CHAN_CREDITS));
 
   no_report_credit_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     report_credit_i && !(admit && job_first) |-> report_free_q < REPORT_W'(REPORT_DEPTH));
 
   admit_with_channel_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) admit && takes_credit |-> chan_free_q != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    admit && takes_credit |-> chan_free_q != '0);
 
   admit_with_report_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) admit && job_first |-> report_free_q != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    admit && job_first |-> report_free_q != '0);
 
   block_into_free_buffer :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     data_beat && block_start |-> !held_q[wr_buffer_q] && !complete_q[wr_buffer_q]);
 
   block_continues_in_buffer :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     data_beat && !block_start |-> held_q[wr_buffer_q]);
 
   complete_only_held :
-  assert property (@(posedge clk) disable iff (!rst_n) (complete_q & ~held_q) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    (complete_q & ~held_q) == '0);
 
   position_in_packet :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     frame_q == FRAME_RECEIVE |-> block_q < count_q);
 
   // a block's last beat has been taken before its token is admitted
@@ -602,7 +619,8 @@ module nks_dmrs_despread
   end
 
   block_after_last_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) admit_block |-> filled_q[rd_buffer_q]);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    admit_block |-> filled_q[rd_buffer_q]);
 
   // tokens of a job run in block order and jobs follow one another
   logic order_open_q;
@@ -622,16 +640,16 @@ module nks_dmrs_despread
   end
 
   token_starts_job :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     admit_valid_o |-> admit_o.token.job_first == !order_open_q);
 
   token_follows_block :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     admit_valid_o && order_open_q |-> admit_o.token.block == order_block_q + 1'b1
         && admit_o.token.job.tag == order_tag_q);
 
   last_token_ends_job :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     admit_valid_o && admit_o.token.kind != TOKEN_REPORT
         |-> admit_o.token.job_last == (admit_o.token.block == admit_o.token.job.count - 1'b1));
 

@@ -285,6 +285,14 @@ module nks_dmrs_despread_sums
 
 `ifndef SYNTHESIS
 
+  // checks start at the first edge after reset, since the clock may stand still through it
+  logic checks_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) checks_on_q <= 1'b0;
+    else checks_on_q <= 1'b1;
+  end
+
   // a block's beats stay in one buffer, and its first beat opens it
   logic [BUFFERS-1:0] open_q;
 
@@ -297,16 +305,16 @@ module nks_dmrs_despread_sums
   end
 
   continued_block_open :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     s3_valid_q && !s3_first_q |-> open_q[s3_buffer_q]);
 
   element_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     s1_valid_q |-> s1_subcarrier_q < SUBCARRIER_W'(SUBCARRIERS));
 
   // a hit layer lies in a used group
   hit_layer_group_used :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     s1_valid_q && s1_layer_hit != '0 |-> s1_group_used);
 
 `endif

@@ -549,40 +549,52 @@ module nks_dmrs_job
 
 `ifndef SYNTHESIS
 
+  // checks start at the first edge after reset, since the clock may stand still through it
+  logic checks_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) checks_on_q <= 1'b0;
+    else checks_on_q <= 1'b1;
+  end
+
   ready_low_in_reset :
   assert property (@(posedge clk) !rst_n |-> !job_tready_o);
 
   ready_low_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     count_q == QUEUE_W'(JOB_DEPTH) |-> !job_tready_o);
 
   ready_low_when_disabled :
-  assert property (@(posedge clk) disable iff (!rst_n) !enable_i |-> !job_tready_o);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) !enable_i |-> !job_tready_o);
 
   queue_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> count_q < QUEUE_W'(JOB_DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    push |-> count_q < QUEUE_W'(JOB_DEPTH));
 
   queue_count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) count_q <= QUEUE_W'(JOB_DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    count_q <= QUEUE_W'(JOB_DEPTH));
 
   pop_only_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) pop_i |-> valid_q[0]);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) pop_i |-> valid_q[0]);
 
   valid_matches_count :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_q == JOB_DEPTH'((1 << count_q) - 1));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    valid_q == JOB_DEPTH'((1 << count_q) - 1));
 
   done_only_issued :
-  assert property (@(posedge clk) disable iff (!rst_n) (done_q & ~issued_q) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) (done_q & ~issued_q) == '0);
 
   queued_after_end :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     push && !pop_i |=> valid_q[SLOT_IDX_W'(count_q-1'b1)]);
 
   no_beat_count_past_end :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_q < JOB_BEAT_W'(JOB_BEATS));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    beat_q < JOB_BEAT_W'(JOB_BEATS));
 
   outputs_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) !$isunknown(
       {
         job_tready_o,
         queue_job_o,

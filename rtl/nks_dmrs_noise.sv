@@ -258,6 +258,14 @@ module nks_dmrs_noise
 
 `ifndef SYNTHESIS
 
+  // checks start at the first edge after reset, since the clock may stand still through it
+  logic checks_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) checks_on_q <= 1'b0;
+    else checks_on_q <= 1'b1;
+  end
+
   if (RESIDUAL_PHASE >= HAND_PHASE || SCALE_PHASE + 1 >= RESIDUAL_PHASE) begin : g_schedule_check
     $error("residual schedule does not fit the window");
   end
@@ -295,7 +303,7 @@ module nks_dmrs_noise
   for (genvar g = 0; g < GROUPS; g++) begin : g_group_check
     for (genvar a = 0; a < ANTENNAS; a++) begin : g_antenna_check
       group_residual_not_negative :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
         running_q && phase_q == PHASE_W'(1) && block_token && held_q.token.job.group_used[g] && antenna_on[a]
         |-> group_residual(
           held_q, g, a
@@ -304,22 +312,27 @@ module nks_dmrs_noise
   end
 
   residual_exact :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     block_valid_o && block_token |-> longint'(block_o.residual) == block_residual(
       held_q
   ));
 
   admissions_one_window_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) admit_valid_i |-> !running_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    admit_valid_i |-> !running_q);
 
   hand_over_at_window :
-  assert property (@(posedge clk) disable iff (!rst_n) admit_valid_i |-> ##WINDOW block_valid_o);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    admit_valid_i |-> ##WINDOW block_valid_o);
 
   valid_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(block_valid_o));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) !$isunknown(block_valid_o));
 
   block_known :
-  assert property (@(posedge clk) disable iff (!rst_n) block_valid_o |-> !$isunknown(block_o));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    block_valid_o |-> !$isunknown(
+      block_o
+  ));
 
   quiet_in_reset :
   assert property (@(posedge clk) !rst_n |-> !block_valid_o);

@@ -460,6 +460,14 @@ module nks_dmrs_out
 
 `ifndef SYNTHESIS
 
+  // checks start at the first edge after reset, since the clock may stand still through it
+  logic checks_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) checks_on_q <= 1'b0;
+    else checks_on_q <= 1'b1;
+  end
+
   if ((1 << REP_AW) != REPORT_DEPTH) begin : g_report_depth_check
     $error("the report buffer depth must be a power of two");
   end
@@ -484,16 +492,21 @@ module nks_dmrs_out
   assign rep_stall  = rep_tvalid_o && !rep_tready_i;
 
   chan_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) chan_stall |=> chan_tvalid_o);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    chan_stall |=> chan_tvalid_o);
 
   chan_data_held :
-  assert property (@(posedge clk) disable iff (!rst_n) chan_stall |=> $stable(chan_word));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) chan_stall |=> $stable(
+      chan_word
+  ));
 
   rep_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) rep_stall |=> rep_tvalid_o);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) rep_stall |=> rep_tvalid_o);
 
   rep_data_held :
-  assert property (@(posedge clk) disable iff (!rst_n) rep_stall |=> $stable(rep_word));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) rep_stall |=> $stable(
+      rep_word
+  ));
 
   // every beat of a packet once before its done, none for a report-only token
   logic [CHAN_BEATS-1:0] seen_q;
@@ -507,22 +520,23 @@ module nks_dmrs_out
   end
 
   beat_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     beat_valid_i |-> 32'(beat_i.beat) < CHAN_BEATS);
 
   beat_once :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid_i |-> !seen_before[beat_i.beat]);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    beat_valid_i |-> !seen_before[beat_i.beat]);
 
   packet_whole_at_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     done_valid_i && done_i.kind != TOKEN_REPORT |-> &seen_q);
 
   report_token_without_beats :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     done_valid_i && done_i.kind == TOKEN_REPORT |-> seen_q == '0 && done_i.job_last);
 
   done_kind_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     done_valid_i |-> done_i.kind inside {TOKEN_BLOCK, TOKEN_POISON, TOKEN_REPORT});
 
   // no write into a slot whose packet has not been read out
@@ -556,10 +570,11 @@ module nks_dmrs_out
   end
 
   write_into_free_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid_q |-> !slot_full_q[beat_slot]);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    beat_valid_q |-> !slot_full_q[beat_slot]);
 
   slot_base_matches :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     32'(write_base_q) == 32'(write_slot_q) * CHAN_BEATS);
 
   // buffered packets and reports never exceed the credits that admission hands out
@@ -578,33 +593,37 @@ module nks_dmrs_out
   end
 
   packets_within_credits :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(packets_q) <= CHAN_CREDITS);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    32'(packets_q) <= CHAN_CREDITS);
 
   reports_within_entries :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(reports_q) <= REPORT_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    32'(reports_q) <= REPORT_DEPTH);
 
   chan_credit_only_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     chan_beat && chan_tlast_o |-> packets_q != '0);
 
   report_credit_only_held :
-  assert property (@(posedge clk) disable iff (!rst_n) rep_beat && rep_last |-> reports_q != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    rep_beat && rep_last |-> reports_q != '0);
 
   chan_read_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(chan_ready_q) <= CHAN_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    32'(chan_ready_q) <= CHAN_DEPTH);
 
   report_only_at_job_last :
-  assert property (@(posedge clk) disable iff (!rst_n) job_written_o |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) job_written_o |-> $past(
       close_valid && close.job_last
   ));
 
   chan_credit_after_last :
-  assert property (@(posedge clk) disable iff (!rst_n) chan_credit_o == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) chan_credit_o == $past(
       chan_beat && chan_tlast_o
   ));
 
   report_credit_after_last :
-  assert property (@(posedge clk) disable iff (!rst_n) report_credit_o == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) report_credit_o == $past(
       rep_beat && rep_last
   ));
 
@@ -623,7 +642,7 @@ module nks_dmrs_out
   end
 
   job_layers_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     done_valid_i && layers_open_q |-> done_i.layers == layers_seen_q);
 
 `endif

@@ -190,6 +190,14 @@ module nks_dmrs_regs
 
 `ifndef SYNTHESIS
 
+  // checks start at the first edge after reset, since the clock may stand still through it
+  logic checks_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) checks_on_q <= 1'b0;
+    else checks_on_q <= 1'b1;
+  end
+
   if (LAYERS > 15 || ANTENNAS > 15 || JOB_DEPTH > 7 || CHAN_CREDITS > 15 || REPORT_DEPTH > 15)
   begin : g_field_check
     $error("BUILD or STATUS fields too narrow for the configuration");
@@ -199,50 +207,55 @@ module nks_dmrs_regs
   assert property (@(posedge clk) !rst_n |-> !pready);
 
   ready_after_first_edge :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> pready);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) $past(rst_n) |-> pready);
 
   error_only_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) pslverr |-> psel && penable);
 
   no_write_on_error :
-  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> !write);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) pslverr |-> !write);
 
   error_on_bad_access :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     access && (!mapped || (pwrite && read_only)) |-> pslverr);
 
   unmapped_reads_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && !pwrite && !mapped |-> prdata == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    psel && !pwrite && !mapped |-> prdata == '0);
 
   for (genvar b = 0; b < ERR_COUNT; b++) begin : g_err_check
     fault_sets_error :
-    assert property (@(posedge clk) disable iff (!rst_n) err_set_i[b] |=> err_q[b]);
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) err_set_i[b] |=> err_q[b]);
 
     error_clears_only_by_write :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
       err_q[b] && !(byte0 && hit_err && pwdata[b]) |=> err_q[b]);
 
     error_sets_only_by_fault :
-    assert property (@(posedge clk) disable iff (!rst_n) !err_q[b] && !err_set_i[b] |=> !err_q[b]);
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+      !err_q[b] && !err_set_i[b] |=> !err_q[b]);
   end
 
   irq_matches_status :
-  assert property (@(posedge clk) disable iff (!rst_n) irq_o == |(err_q & mask_q));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) irq_o == |(err_q & mask_q));
 
   enable_follows_write :
-  assert property (@(posedge clk) disable iff (!rst_n) byte0 && hit_ctrl |=> enable_o == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    byte0 && hit_ctrl |=> enable_o == $past(
       pwdata[CTRL_ENABLE_BIT]
   ));
 
   sat_add_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(sat_add_i) <= LAYERS * ANTENNAS);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    32'(sat_add_i) <= LAYERS * ANTENNAS);
 
   counters_saturate :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     !count_clear && saturated_q == COUNT_MAX |=> saturated_q == COUNT_MAX);
 
   counters_never_fall :
-  assert property (@(posedge clk) disable iff (!rst_n) !count_clear |=> jobs_q >= $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    !count_clear |=> jobs_q >= $past(
       jobs_q
   ) && blocks_q >= $past(
       blocks_q
@@ -257,10 +270,13 @@ module nks_dmrs_regs
   assign events = {COUNT_W'(job_written_i), COUNT_W'(block_written_i), COUNT_W'(sat_add_i)};
 
   clear_keeps_event :
-  assert property (@(posedge clk) disable iff (!rst_n) count_clear |=> counts == $past(events));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    count_clear |=> counts == $past(
+      events
+  ));
 
   status_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     32'(queued_i) <= JOB_DEPTH && 32'(chan_free_i) <= CHAN_CREDITS
         && 32'(report_free_i) <= REPORT_DEPTH);
 
@@ -274,13 +290,14 @@ module nks_dmrs_regs
   assign wait_state = psel && penable && !pready;
 
   access_follows_setup :
-  assert property (@(posedge clk) disable iff (!rst_n) setup |=> psel && penable);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) setup |=> psel && penable);
 
   request_held :
-  assert property (@(posedge clk) disable iff (!rst_n) setup |=> $stable(request));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) setup |=> $stable(request));
 
   access_held_in_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) wait_state |=> psel && penable && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    wait_state |=> psel && penable && $stable(
       request
   ));
 

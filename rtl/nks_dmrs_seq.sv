@@ -227,28 +227,36 @@ module nks_dmrs_seq
 
 `ifndef SYNTHESIS
 
+  // checks start at the first edge after reset, since the clock may stand still through it
+  logic checks_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) checks_on_q <= 1'b0;
+    else checks_on_q <= 1'b1;
+  end
+
   take_only_head :
-  assert property (@(posedge clk) disable iff (!rst_n) take_i |-> head_valid_i);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) take_i |-> head_valid_i);
 
   drop_only_head :
-  assert property (@(posedge clk) disable iff (!rst_n) drop_i |-> head_valid_i);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) drop_i |-> head_valid_i);
 
   take_or_drop :
-  assert property (@(posedge clk) disable iff (!rst_n) !(take_i && drop_i));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) !(take_i && drop_i));
 
   take_only_prepared :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     take_i && !head_job_i.header_fault |-> next_ready_o);
 
   step_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) step_q < STEP_W'(STEPS));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) step_q < STEP_W'(STEPS));
 
   prepared_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     load ##1 !restart [* STEPS] |=> prep_q == PREP_READY);
 
   outputs_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) !$isunknown(
       {next_ready_o, head_chunk_o, chunk_o, busy_o}
   ));
 

@@ -530,6 +530,14 @@ module nks_dmrs_smooth
 
 `ifndef SYNTHESIS
 
+  // checks start at the first edge after reset, since the clock may stand still through it
+  logic checks_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) checks_on_q <= 1'b0;
+    else checks_on_q <= 1'b1;
+  end
+
   if (DONE_PHASE + 1 > WINDOW || RIGHT_W < N0_SCALE_W || RES_W + 2 > LEFT_W) begin : g_schedule_check
     $error("forming schedule or product widths out of range");
   end
@@ -553,46 +561,55 @@ module nks_dmrs_smooth
   end
 
   hand_overs_one_window_apart :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     block_valid_i |=> !block_valid_i [* (WINDOW - 1)]);
 
   waiting_token_started_at_hand_over :
-  assert property (@(posedge clk) disable iff (!rst_n) block_valid_i && pending_valid_q |-> start);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    block_valid_i && pending_valid_q |-> start);
 
   windows_never_overlap :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> !window_q || done_valid_o);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    start |-> !window_q || done_valid_o);
 
   done_at_fixed_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> ##(DONE_PHASE+1) done_valid_o);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    start |-> ##(DONE_PHASE+1) done_valid_o);
 
   one_done_per_token :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     done_valid_o |-> tokens_open_q != '0 && window_q);
 
   tokens_in_flight_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) tokens_open_q <= 2'd2);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) tokens_open_q <= 2'd2);
 
   beats_within_window :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     beat_valid_o |-> window_q && !done_valid_o && !beats_seen_q[beat_o.beat]);
 
   beat_index_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     beat_valid_o |-> int'(beat_o.beat) < CHAN_BEATS
       && beat_o.last == (int'(beat_o.beat) == CHAN_BEATS - 1));
 
   every_beat_before_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     done_valid_o |-> (done_o.kind == TOKEN_REPORT) ? beats_seen_q == '0 : beats_seen_q == '1);
 
   valids_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({beat_valid_o, done_valid_o}));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) !$isunknown(
+      {beat_valid_o, done_valid_o}
+  ));
 
   beat_known :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid_o |-> !$isunknown(beat_o));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) beat_valid_o |-> !$isunknown(
+      beat_o
+  ));
 
   done_known :
-  assert property (@(posedge clk) disable iff (!rst_n) done_valid_o |-> !$isunknown(done_o));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) done_valid_o |-> !$isunknown(
+      done_o
+  ));
 
   quiet_in_reset :
   assert property (@(posedge clk) !rst_n |-> !beat_valid_o && !done_valid_o);

@@ -240,15 +240,24 @@ module nks_dmrs_top
 
 `ifndef SYNTHESIS
 
+  // checks start at the first edge after reset, since the clock may stand still through it
+  logic checks_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) checks_on_q <= 1'b0;
+    else checks_on_q <= 1'b1;
+  end
+
   quiet_in_reset :
   assert property (@(posedge clk)
     !rst_n |-> !job_tready && !smp_tready && !chan_tvalid && !rep_tvalid && !pready);
 
   take_or_drop :
-  assert property (@(posedge clk) disable iff (!rst_n) !(take && drop));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) !(take && drop));
 
   pop_only_valid_head :
-  assert property (@(posedge clk) disable iff (!rst_n) take || drop |-> queue_valid[0]);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    take || drop |-> queue_valid[0]);
 
 `endif
 
