@@ -39,8 +39,15 @@ module nks_dmrs_despread_props
     SHADOW_DISCARD
   } shadow_e;
 
+  // checks start at the first edge after reset, since the clock may stand still through it
+  logic checks_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) checks_on_q <= 1'b0;
+    else checks_on_q <= 1'b1;
+  end
+
   // pairing decisions on the waiting jobs at the edge
-  logic live_q;
   logic live;
   logic accept;
   logic pop;
@@ -48,12 +55,7 @@ module nks_dmrs_despread_props
   logic head_match;
   logic younger_match;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) live_q <= 1'b0;
-    else live_q <= 1'b1;
-  end
-
-  assign live = live_q && enable_i;
+  assign live = checks_on_q && enable_i;
   assign accept = smp_tvalid_i && smp_tready_o;
   assign pop = take_o || drop_o;
 
@@ -260,72 +262,74 @@ module nks_dmrs_despread_props
 
   // pairing
   despread_take_by_rule :
-  assert property (@(posedge clk) disable iff (!rst_n) take_o == (accept && idle && head_match));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    take_o == (accept && idle && head_match));
 
   despread_close_by_rule :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     drop_o |-> idle && smp_tvalid_i && !accept && !head_match && younger_match);
 
   despread_wait_for_job :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     idle && smp_tvalid_i && (!queue_valid_i[0] || (younger_match && !head_match)) |-> !smp_tready_o);
 
   despread_cut_not_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) cut |-> !accept);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) cut |-> !accept);
 
   despread_orphan_error :
-  assert property (@(posedge clk) disable iff (!rst_n) orphan_error_o == orphan_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) orphan_error_o == orphan_q);
 
   despread_pop_once :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> queue_valid_i[0] && !(take_o && drop_o));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    pop |-> queue_valid_i[0] && !(take_o && drop_o));
 
   // tokens in order, each block of each job once
   despread_token_of_oldest_job :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     admit_valid_o |-> owing && token.job.tag == job_tag_q[token_job_q]
         && token.job.header_fault == job_header_q[token_job_q]);
 
   despread_token_in_block_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     admit_valid_o |-> token.block == token_block_q && token.job_first == (token_block_q == '0));
 
   despread_token_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     admit_valid_o |-> (job_header_q[token_job_q] ? token.kind == TOKEN_REPORT && token.job_last
         : token.kind != TOKEN_REPORT
           && token.job_last == (token_block_q == job_count_q[token_job_q] - 1'b1)));
 
   despread_token_kind :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     admit_valid_o && token.kind != TOKEN_REPORT |-> (token.kind == TOKEN_BLOCK
         ? token_block_q < job_good_q[token_job_q] && !job_dropped_q[token_job_q]
         : job_ended_q[token_job_q] && token_block_q >= job_good_q[token_job_q]));
 
   despread_token_faults :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     admit_valid_o && token.job_last |-> token.faults == expected_faults);
 
   // credits, report entries and accumulators
   despread_channel_credits :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     32'(chan_free_o) + 32'(chan_owed_q) + 32'(token_credit) == CHAN_CREDITS);
 
   despread_report_entries :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     32'(report_free_o) + 32'(report_owed_q) + 32'(token_entry) == REPORT_DEPTH);
 
   despread_records :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(records_q) <= JOB_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) 32'(records_q) <= JOB_DEPTH);
 
   despread_record_room :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> 32'(records_q) < JOB_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) push |-> 32'(records_q) < JOB_DEPTH);
 
   despread_free_accumulator :
-  assert property (@(posedge clk) disable iff (!rst_n) block_write |-> !buffer_taken);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) block_write |-> !buffer_taken);
 
   // progress
   despread_admission_delay :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(waited_q) <= ADMISSION_DELAY);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) 32'(waited_q) <= ADMISSION_DELAY);
 
 endmodule
 
@@ -365,6 +369,13 @@ module nks_dmrs_out_props
   localparam int REP_AW = $clog2(REPORT_DEPTH);
   localparam logic [CHAN_BEAT_W-1:0] LAST_BEAT = CHAN_BEAT_W'(CHAN_BEATS - 1);
   localparam logic [REP_BEAT_W-1:0] REP_LAST_BEAT = REP_BEAT_W'(REP_BEATS - 1);
+
+  logic checks_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) checks_on_q <= 1'b0;
+    else checks_on_q <= 1'b1;
+  end
 
   // a copy of every packet written, by packet number, and the base tag of every report
   logic [CHAN_DATA_W-1:0] copy_q[CHAN_CREDITS][CHAN_BEATS];
@@ -449,39 +460,42 @@ module nks_dmrs_out_props
 
   // order
   out_packet_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     chan_tvalid_o |-> chan_tdata_o == copy_q[port_packet_q%CHAN_CREDITS][port_beat_q]
         && chan_tlast_o == (port_beat_q == LAST_BEAT));
 
   out_report_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     rep_tvalid_o |-> rep_tlast_o == (rep_beat_q == REP_LAST_BEAT)
         && (rep_beat_q != '0 || rep_tdata_o[TAG_W-1:0] == report_tag_q[port_report_q[REP_AW-1:0]]));
 
   // no overflow
   out_write_free_word :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_write |-> !word_full_q[write_addr]);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    beat_write |-> !word_full_q[write_addr]);
 
   out_read_full_word :
-  assert property (@(posedge clk) disable iff (!rst_n) chan_read |-> word_full_q[read_addr]);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) chan_read |-> word_full_q[read_addr]);
 
   out_write_free_row :
-  assert property (@(posedge clk) disable iff (!rst_n) row_write |-> !row_full_q[row_write_addr]);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    row_write |-> !row_full_q[row_write_addr]);
 
   out_read_full_row :
-  assert property (@(posedge clk) disable iff (!rst_n) row_read |-> row_full_q[row_read_addr]);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    row_read |-> row_full_q[row_read_addr]);
 
   out_within_credits :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     32'(chan_ready) <= CHAN_DEPTH && 32'(rep_ready) <= REPORT_DEPTH);
 
   out_credit_after_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     chan_credit_o == $past(chan_taken && chan_tlast_o) && report_credit_o == $past(rep_taken && rep_tlast_o));
 
   // progress
   out_formed_beat_shown :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     waiting != '0 && !waiting[NUMBER_W-1] && (!chan_tvalid_o || chan_tready_i) |=> chan_tvalid_o);
 
 endmodule
@@ -506,6 +520,13 @@ module nks_dmrs_top_props
     logic [TAG_W-1:0] tag;
     logic [LAYERS_W-1:0] layers;
   } expected_t;
+
+  logic checks_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) checks_on_q <= 1'b0;
+    else checks_on_q <= 1'b1;
+  end
 
   // packets owed by admitted tokens, in admission order
   expected_t expected_q[ENTRIES];
@@ -541,15 +562,15 @@ module nks_dmrs_top_props
 
   // one packet per block token, in admission order, with the block's tag
   top_packet_of_token :
-  assert property (@(posedge clk) disable iff (!rst_n) chan_tvalid |-> count_q != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) chan_tvalid |-> count_q != '0);
 
   top_packet_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     chan_tvalid && first_q |-> chan_tdata[CH_TAG_LSB+:TAG_W] == expected_q[head_q].tag
         && chan_tdata[CH_LAYERS_LSB+:LAYERS_W] == expected_q[head_q].layers);
 
   top_credits_cover_packets :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(count_q) <= CHAN_CREDITS);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) 32'(count_q) <= CHAN_CREDITS);
 
 endmodule
 
