@@ -229,6 +229,14 @@ module nks_dmrs_chain_tb (
   );
 
 `ifndef SYNTHESIS
+  // checks start at the first edge after reset, since the clock may stand still through it
+  logic checks_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) checks_on_q <= 1'b0;
+    else checks_on_q <= 1'b1;
+  end
+
   logic [ 64:0] estimator_word;
   logic [ 64:0] channel_word;
   logic [ 64:0] context_word;
@@ -241,36 +249,36 @@ module nks_dmrs_chain_tb (
 
   // internal links
   estimator_channel_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
       est_chan_tvalid && !est_chan_tready |=> est_chan_tvalid && $stable(
       estimator_word
   ));
 
   link_channel_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
       link_chan_tvalid && !link_chan_tready |=> link_chan_tvalid && $stable(
       channel_word
   ));
 
   link_context_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
       link_ctx_tvalid && !link_ctx_tready |=> link_ctx_tvalid && $stable(
       context_word
   ));
 
   link_vector_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
       link_vec_tvalid && !link_vec_tready |=> link_vec_tvalid && $stable(
       vector_word
   ));
 
   link_route_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
       chan_open || chan_offered |-> link_chan_route == chan_held_route);
 
   // the detector takes every beat after a packet's first without waiting
   link_context_taken :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
       link_ctx_tvalid && link_ctx_tready && !link_ctx_tlast
       |=> !link_ctx_tvalid || link_ctx_tready);
 `endif
