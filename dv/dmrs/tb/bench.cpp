@@ -126,12 +126,24 @@ bool Flow::next(std::mt19937_64* rng) {
 
 // bench
 
-Bench::Bench(const nks_dmrs::Build& build_in, std::unique_ptr<Device> device, uint64_t seed)
+Bench::Bench(const nks_dmrs::Build& build_in, std::unique_ptr<Device> device, uint64_t seed, bool power_up)
     : build(build_in), model(build_in), rng(seed), device_(std::move(device)) {
   // start released, so that the first reset has a falling edge to act on
   pins_ = Pins();
   pins_.rst_n = true;
+  if (!power_up) {
+    eval();
+    return;
+  }
+
+  // Both simulators take an input's first value as its old value, so a reset
+  // low from the first evaluation would reset nothing. rst_n is therefore shown
+  // high once at time zero without advancing time, as a four-state simulator
+  // sees it fall from unknown.
+  device_->settle(&pins_);
+  pins_.rst_n = false;
   eval();
+  powered_up_ = true;
 }
 
 Bench::~Bench() { device_->final(); }
@@ -166,6 +178,13 @@ bool Bench::outputs_pending() const {
          port_chan_beat_ != 0;
 }
 
+bool Bench::drained() const {
+  bool samples_sent = next_sample_ >= static_cast<int>(schedule.samples.size()) ||
+                      schedule.samples[next_sample_].after >= jobs_ended_;
+  return next_job_beat_ == 0 && !job_valid_ && next_sample_beat_ == 0 && !smp_valid_ && samples_sent &&
+         !outputs_pending();
+}
+
 // reset
 
 // Job packets restart at a packet boundary. Jobs that ended before the reset
@@ -184,13 +203,17 @@ void Bench::restart_streams() {
   quiet_cycles_ = 0;
 }
 
-void Bench::start_reset(int cycles, bool apb_setup) {
+void Bench::enter_reset() {
   pins_.rst_n = false;
   pins_.job_tvalid = false;
   pins_.smp_tvalid = false;
   pins_.psel = false;
   pins_.penable = false;
   eval();
+  restart_state();
+}
+
+void Bench::restart_state() {
   in_reset_ = true;
   ++resets;
   model.reset();
@@ -231,18 +254,30 @@ void Bench::start_reset(int cycles, bool apb_setup) {
   irq_expected_ = 0;
   irq_stable_ = 0;
   first_job_edge = -1;
+}
 
-  // the ports must ignore whatever is offered in reset
+// the ports must ignore whatever is offered in reset
+void Bench::offer_noise() {
+  pins_.job_tvalid = rng() & 1;
+  pins_.job_tdata = rng();
+  pins_.job_tlast = rng() & 1;
+  pins_.smp_tvalid = rng() & 1;
+  pins_.smp_tuser = rng() & 0xFF;
+  pins_.smp_tlast = rng() & 1;
+  for (uint32_t& word : pins_.smp_tdata) word = static_cast<uint32_t>(rng());
+  pins_.chan_tready = rng() & 1;
+  pins_.rep_tready = rng() & 1;
+}
+
+void Bench::watch_assertions() {
+  int errors = device_->new_errors();
+  if (errors > 0) check(false, "design assertion failed (" + std::to_string(errors) + ")");
+}
+
+void Bench::start_reset(int cycles, bool apb_setup) {
+  enter_reset();
   for (int count = 0; count < cycles; ++count) {
-    pins_.job_tvalid = rng() & 1;
-    pins_.job_tdata = rng();
-    pins_.job_tlast = rng() & 1;
-    pins_.smp_tvalid = rng() & 1;
-    pins_.smp_tuser = rng() & 0xFF;
-    pins_.smp_tlast = rng() & 1;
-    for (uint32_t& word : pins_.smp_tdata) word = static_cast<uint32_t>(rng());
-    pins_.chan_tready = rng() & 1;
-    pins_.rep_tready = rng() & 1;
+    offer_noise();
     if (apb_setup && count == cycles - 1) {
       // the setup phase ends at the last edge in reset, so the access phase spans E0
       apb_state_ = ApbState::kSetup;
@@ -277,10 +312,50 @@ ApbResult Bench::reset_with_access(int cycles, bool write, uint32_t addr, uint32
   apb_data_ = data;
   apb_strb_ = write ? 0xF : 0;
   start_reset(cycles, spanning);
-  apb_against_model_ = false;
-  if (!spanning) apb_queued_ = true;
   pins_.rst_n = true;
   eval();
+  return access_after_release(!spanning);
+}
+
+ApbResult Bench::stopped_clock_reset(const StoppedReset& form, bool write, uint32_t addr, uint32_t data) {
+  apb_write_ = write;
+  apb_addr_ = addr & 0xFFC;
+  apb_data_ = data;
+  apb_strb_ = write ? 0xF : 0;
+  if (form.power_up) {
+    check(powered_up_ && cycle_ == 0 && !pins_.rst_n, "a power-up reset after the clock has started");
+    restart_state();
+  } else {
+    if (!form.fall_while_high) {
+      pins_.clk = false;
+      eval();
+    }
+    enter_reset();
+  }
+
+  // the clock stays low, so each half period is one evaluation
+  pins_.clk = false;
+  for (int half = 0; half < form.low_halves; ++half) {
+    offer_noise();
+    if (half >= form.release_half) pins_.rst_n = true;
+    eval();
+    watch_assertions();
+    if (!pins_.rst_n) check_levels(false, false);
+  }
+  if (!pins_.rst_n) {
+    pins_.rst_n = true;
+    eval();
+  }
+  pins_.job_tvalid = false;
+  pins_.smp_tvalid = false;
+  return access_after_release(true);
+}
+
+// The access is set up at once, so that its setup phase ends at E0, or was
+// set up in reset already.
+ApbResult Bench::access_after_release(bool queued) {
+  apb_against_model_ = false;
+  if (queued) apb_queued_ = true;
   release_cycle_ = cycle_;
   drive();
   for (int count = 0; count < 4 && !apb_result_.done; ++count) step();
@@ -1063,6 +1138,11 @@ class Rtl : public Device {
   explicit Rtl(VerilatedContext* context) : context_(context), top_(new Vnks_dmrs_top(context)) {}
 
   void eval(Pins* pins) override {
+    settle(pins);
+    context_->timeInc(1);
+  }
+
+  void settle(Pins* pins) override {
     top_->clk = pins->clk;
     top_->rst_n = pins->rst_n;
     top_->psel = pins->psel;
@@ -1082,7 +1162,6 @@ class Rtl : public Device {
     top_->chan_tready = pins->chan_tready;
     top_->rep_tready = pins->rep_tready;
     top_->eval();
-    context_->timeInc(1);
     pins->prdata = top_->prdata;
     pins->pready = top_->pready;
     pins->pslverr = top_->pslverr;

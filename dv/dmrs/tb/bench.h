@@ -119,6 +119,17 @@ struct AcceptedJob {
   bool header_fault = false;
 };
 
+// A reset while the clock is stopped low. In traffic rst_n falls between two
+// edges, in the high phase or just after the clock falls. It rises while the
+// clock is still low, after release_half of the low_halves half periods, and
+// the next rising edge is E0.
+struct StoppedReset {
+  bool power_up = false;
+  bool fall_while_high = true;
+  int low_halves = 6;
+  int release_half = 6;
+};
+
 struct ApbResult {
   bool done = false;
   long edge = -1;
@@ -165,6 +176,8 @@ class Device {
  public:
   virtual ~Device() = default;
   virtual void eval(Pins* pins) = 0;
+  // the same without advancing time
+  virtual void settle(Pins* pins) { eval(pins); }
   virtual void final() {}
   // design assertions that failed since the last call
   virtual int new_errors() { return 0; }
@@ -177,7 +190,8 @@ std::unique_ptr<Device> make_loopback(const nks_dmrs::Build& build, uint64_t see
 
 class Bench {
  public:
-  Bench(const nks_dmrs::Build& build, std::unique_ptr<Device> device, uint64_t seed);
+  // with power_up, rst_n is low from time zero and the clock rests low until the first reset ends
+  Bench(const nks_dmrs::Build& build, std::unique_ptr<Device> device, uint64_t seed, bool power_up = false);
   ~Bench();
 
   const nks_dmrs::Build build;
@@ -202,11 +216,16 @@ class Bench {
   void reset(int cycles);
   // the same with an APB access whose access phase spans E0, or whose setup phase ends at E0
   ApbResult reset_with_access(int cycles, bool write, uint32_t addr, uint32_t data, bool spanning);
+  // a reset with no rising edge, then an APB access whose setup phase ends at E0
+  ApbResult stopped_clock_reset(const StoppedReset& form, bool write, uint32_t addr, uint32_t data);
+  bool powered_up() const { return powered_up_; }
   void step();
   void run(long cycles);
   bool all_sent() const;
   bool outputs_pending() const;
   bool done() const { return all_sent() && !outputs_pending(); }
+  // both inputs rest at a packet boundary with the samples of every ended job sent, and no output is owed
+  bool drained() const;
 
   // a read is checked against what the bench expects unless against_model is false
   uint32_t apb_read(uint32_t addr, bool* slverr = nullptr, bool against_model = true);
@@ -277,7 +296,12 @@ class Bench {
   bool expected_read(uint32_t addr, uint32_t* value, bool* slverr, bool* exact) const;
   void check_read(uint32_t addr, uint32_t value, bool slverr);
   void restart_streams();
+  void restart_state();
+  void enter_reset();
+  void offer_noise();
+  void watch_assertions();
   void start_reset(int cycles, bool apb_setup);
+  ApbResult access_after_release(bool queued);
   void name_packet(PacketRecord* record, uint8_t tag);
   std::string packet_name(size_t index) const;
 
@@ -289,6 +313,7 @@ class Bench {
   int messages_ = 0;
   bool stopped_ = false;
   bool in_reset_ = true;
+  bool powered_up_ = false;
   long release_cycle_ = -1;
 
   // job stream

@@ -32,7 +32,7 @@ int main(int argc, char** argv) {
     device = nks_dmrs_tb::make_loopback(build, static_cast<uint64_t>(seed), options.number("loopback_fault", -1));
   }
 
-  nks_dmrs_tb::Bench bench(build, std::move(device), static_cast<uint64_t>(seed));
+  nks_dmrs_tb::Bench bench(build, std::move(device), static_cast<uint64_t>(seed), options.has("power_up"));
   bench.verbose = options.has("verbose");
 #ifndef NKS_DMRS_LOOPBACK_ONLY
   bench.timed = !options.has("loopback");
