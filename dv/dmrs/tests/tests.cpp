@@ -638,6 +638,127 @@ void reset_traffic(Bench* bench, const Options& options) {
   finish(bench, true);
 }
 
+// After a reset with the clock stopped: the access set up at E0 completes at
+// the edge after it with the reset value, and the counters, ERR, CTRL and
+// IRQ_MASK read as reset while traffic starts again.
+void stopped_reset_and_check(Bench* bench, const StoppedReset& form, const std::string& name) {
+  std::vector<Register> table = register_table(*bench);
+  int pick = draw(bench, 0, static_cast<int>(table.size()));
+  bool write = pick == static_cast<int>(table.size());
+  uint32_t addr = write ? reg::kIrqMask : table[static_cast<size_t>(pick)].addr;
+  bench->settled = true;
+  ApbResult result = bench->stopped_clock_reset(form, write, addr, 0x9);
+  long e0 = bench->release_edge();
+  std::printf("%s reset: rst_n %s, rose after %d of %d half periods with the clock low, E0 at edge %ld, %s of %s\n",
+              name.c_str(), form.power_up ? "low from time zero" : form.fall_while_high ? "fell with the clock high" : "fell with the clock low",
+              std::min(form.release_half, form.low_halves), form.low_halves, e0, write ? "write" : "read",
+              hex32(addr).c_str());
+
+  std::string access = (write ? "write to " : "read of ") + hex32(addr) + " set up at E0 after the " + name + " reset";
+  bench->check(result.edge == e0 + 1, access + " completed " + std::to_string(result.edge - e0) + " edges after E0");
+  bench->check(!result.slverr, access + " gave pslverr");
+  if (!write) {
+    uint32_t expected = table[static_cast<size_t>(pick)].reset;
+    bench->check(result.rdata == expected, access + " gave " + hex32(result.rdata) + ", reset value " + hex32(expected));
+  }
+
+  // no job can end this soon after E0, so the counters must still read zero
+  const uint64_t counted[] = {bench->model.job_count, bench->model.block_count, bench->model.sat_count};
+  const uint32_t counters[] = {reg::kJobCount, reg::kBlockCount, reg::kSatCount};
+  for (int index = 0; index < 3; ++index) {
+    bench->check(counted[index] == 0, "the model counted before the counters were read after the " + name + " reset");
+    uint32_t value = bench->apb_read(counters[index], nullptr, false);
+    bench->check(value == 0, hex32(counters[index]) + " reads " + hex32(value) + " after the " + name + " reset");
+  }
+  uint32_t mask = bench->apb_read(reg::kIrqMask, nullptr, false);
+  bench->check(mask == (write ? 0x9u : 0u), "IRQ_MASK reads " + hex32(mask) + " after the " + name + " reset");
+  uint32_t ctrl = bench->apb_read(reg::kCtrl, nullptr, false);
+  bench->check(ctrl == 1, "CTRL reads " + hex32(ctrl) + " after the " + name + " reset");
+  uint32_t err = bench->apb_read(reg::kErr, nullptr, false);
+  bench->check(err == 0, "ERR reads " + hex32(err) + " after the " + name + " reset");
+}
+
+StoppedReset stopped_form(Bench* bench) {
+  StoppedReset form;
+  form.fall_while_high = chance(bench, 0.5);
+  form.low_halves = 6;
+  form.release_half = draw(bench, 1, 6);
+  return form;
+}
+
+// Resets while the clock is stopped low: rst_n low from time zero until the
+// clock first starts (+power_up), and resets in traffic after the outputs have
+// drained (+drained) or with beats in flight (+in_flight), in random order.
+// Each is followed by an access set up at E0 and traffic against a fresh model.
+void stopped_clock_reset(Bench* bench, const Options& options) {
+  traffic_from(bench, options);
+  Plan plan(bench, options);
+  int jobs = static_cast<int>(options.number("jobs", 40));
+  add_jobs(bench, &plan, jobs, 0.0);
+  int gap = static_cast<int>(options.number("reset_gap", 600));
+
+  if (bench->powered_up()) {
+    StoppedReset form;
+    form.power_up = true;
+    form.low_halves = draw(bench, 2, 12);
+    form.release_half = draw(bench, 1, form.low_halves);
+    stopped_reset_and_check(bench, form, "power-up");
+  } else {
+    bench->reset(3);
+  }
+
+  std::vector<bool> drained(static_cast<size_t>(options.number("drained", 0)), true);
+  drained.resize(drained.size() + static_cast<size_t>(options.number("in_flight", 0)), false);
+  std::shuffle(drained.begin(), drained.end(), bench->rng);
+  // The job stream is kept no further ahead of the samples than the queue lets
+  // the design take, so that the loopback, which has no queue, keeps jobs for
+  // the later resets too.
+  auto advance = [bench]() {
+    bench->traffic.job_limit = bench->samples_sent() + kQueueEntries + 2;
+    bench->step();
+  };
+
+  for (bool after_drain : drained) {
+    if (bench->stopped()) break;
+    bench->settled = false;
+    long until = bench->cycle() + draw(bench, 50, gap);
+    while (!bench->stopped() && !bench->done() && (bench->cycle() < until || bench->reports_out == 0)) advance();
+
+    if (after_drain) {
+      bench->traffic.job_limit = bench->jobs_sent();
+      long stop = bench->cycle() + 20000;
+      while (!bench->stopped() && !bench->drained() && bench->cycle() < stop) bench->step();
+      bench->check(bench->drained(), "outputs still owed 20000 cycles after the job stream was held");
+      long drained_edge = bench->cycle();
+      bench->settled = true;
+      bench->apb_write(reg::kIrqMask, static_cast<uint32_t>(draw(bench, 1, 15)));
+      if (chance(bench, 0.5)) bench->apb_write(reg::kCtrl, 0);
+      bench->check(bench->apb_read(reg::kJobCount) > 0, "no report counted before the reset");
+      bench->run(draw(bench, 0, 4));
+      bench->traffic.job_limit = -1;
+      std::printf("outputs drained %ld cycles before the reset\n", bench->cycle() - drained_edge);
+    } else {
+      if (chance(bench, 0.5)) bench->apb_write(reg::kIrqMask, static_cast<uint32_t>(draw(bench, 1, 15)));
+      long stop = bench->cycle() + 20000;
+      int extra = draw(bench, 0, 20);
+      while (!bench->stopped() && !bench->done() && bench->cycle() < stop && (!bench->outputs_pending() || extra-- > 0)) {
+        advance();
+      }
+      bench->check(bench->outputs_pending(), "no output beat in flight for the reset");
+      std::printf("%zu channel and %zu report beats owed at the reset\n", bench->model.channel.size(),
+                  bench->model.report.size());
+      bench->traffic.job_limit = -1;
+    }
+    bench->check(bench->jobs_sent() < jobs, "no job left for the traffic after the reset");
+    stopped_reset_and_check(bench, stopped_form(bench), after_drain ? "drained" : "in-flight");
+  }
+
+  run_traffic(bench, background_from(options), options.number("limit", 2000000));
+  bench->check(bench->resets == static_cast<long>(drained.size()) + 1,
+               std::to_string(bench->resets) + " resets, expected " + std::to_string(drained.size() + 1));
+  finish(bench, true);
+}
+
 // Discarded runs that end at the next packet's first beat rather than at a
 // TLAST: the packet of a job with a header fault, and an orphan packet. Jobs
 // are let out one at a time, so that the faulty job is alone in the queue and
@@ -792,7 +913,7 @@ bool run_test(const std::string& name, Bench* bench, const Options& options) {
   static const std::map<std::string, std::function<void(Bench*, const Options&)>> tests = {
       {"regs_reset", regs_reset}, {"traffic", traffic}, {"scenario", scenario},     {"hold", hold},
       {"enable", enable},         {"reset", reset_traffic}, {"rate", rate},       {"latency", latency},
-      {"discard_cuts", discard_cuts},
+      {"discard_cuts", discard_cuts}, {"stopped_clock_reset", stopped_clock_reset},
   };
   auto found = tests.find(name);
   if (found == tests.end()) return false;
