@@ -51,6 +51,12 @@ Tests
    * - reset
      - resets of 1 to 12 cycles in traffic, each with an APB access in the
        first cycle after it, then traffic that must match a fresh model
+   * - stopped_clock_reset
+     - resets with the clock stopped low and released while it is low, from
+       time zero with no rising edge before E0, and in traffic after the
+       outputs have drained and with beats in flight. Each is followed by an
+       APB access set up at E0, the counters read as zero and traffic that
+       must match a fresh model
    * - rate
      - jobs sent ahead with every valid and ready high, 1-, 2- and 60-block
        jobs and a mix, single and double symbol; packets exactly 24 cycles
@@ -184,7 +190,7 @@ Features
      - enable, traffic with ``+enable_toggles``
      - enable_closed_in_packet
    * - Reset in mid-traffic and the first cycle after reset
-     - reset, regs_reset
+     - reset, regs_reset, stopped_clock_reset
      - reset_with_queue, reset_with_blocks, reset_with_windows,
        reset_with_packets, reset_with_reports, apb_at_release
 
