@@ -532,12 +532,14 @@ The ALPHA reset values are the first alpha set (1.6, 1.5, 1.4, 1.3, 1.2, 1.1,
 values held in the cycle its second header beat is accepted. A write that
 completes at that edge is not seen.
 
-An ERR bit is set in the cycle after its fault is detected, which may be
-some cycles after the handshake that carried it. When a fault and a
-write-one-to-clear of the same ERR bit meet in one cycle, the bit stays set.
-The stale and unmatched bits are set in the cycle after the handshake of the
+A header or framing fault reads as set in ERR no later than the third cycle
+after the handshake of the beat that shows it. That beat is header beat 0 for
+the header fields, the beat that holds a negative active diagonal, and for a
+framing fault the beat with an early TLAST or the last beat without one. The
+stale and unmatched bits are set in the cycle after the handshake of the
 vector that causes them. A vector is unmatched only against the slots
-allocated at the start of its handshake cycle.
+allocated at the start of its handshake cycle. When a fault and a
+write-one-to-clear of the same ERR bit meet in one cycle, the bit stays set.
 
 Reset
 -----
