@@ -453,9 +453,10 @@ Each fault sets one sticky bit of the ERR register.
      - error vector
 
 An active diagonal below 16, zero included, is not a fault. It is raised to
-16 by the ``r_j`` rule. When TLAST comes early, the packet ends at that beat. When it
-is missing on the last beat, the slot is complete at that beat and the
-following beats, up to and including the next beat with TLAST, are discarded.
+16 by the ``r_j`` rule. When TLAST comes early, the packet ends at that beat,
+and a diagonal that it cuts off is not checked. When TLAST is missing on the
+last beat, the slot is complete at that beat and the following beats, up to
+and including the next beat with TLAST, are discarded.
 
 Registers
 ---------
