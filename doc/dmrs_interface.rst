@@ -544,8 +544,10 @@ beat that ends a job packet for a header fault, the beat that ends or closes
 a packet for a framing fault, the first beat of an orphan packet, and the
 beat with the other tag for a tag fault. Older jobs are closed while the
 first beat that closes them waits, so their framing fault can read as set
-before that beat's handshake. When a fault and a write-one-to-clear of the
-same bit meet in one cycle, the bit stays set.
+before that beat's handshake. A beat with another tag likewise ends its job's
+packet while it waits, so the tag fault, the job's poisoned packets, its
+report and JOB_COUNT can show before that beat's handshake. When a fault and a
+write-one-to-clear of the same bit meet in one cycle, the bit stays set.
 
 .. list-table::
    :header-rows: 1
