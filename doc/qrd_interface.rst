@@ -649,7 +649,8 @@ changes nothing. Writes honour ``pstrb`` per byte. Reserved bits read as zero.
 The counters stop at 0xFFFF. RANK_COUNT grows by the number of rank-deficient
 positions of a context when its packet is formed, CLAMP_COUNT by one for each
 clamped context at the same point, and ZSAT_COUNT by one when a saturated
-vector is formed. A write of 1 to CTRL bit 1 clears all three counters, and an
+vector is formed. A faulty context adds to neither RANK_COUNT nor
+CLAMP_COUNT. A write of 1 to CTRL bit 1 clears all three counters, and an
 event in the same cycle counts after the clear. The free context buffer
 entries of STATUS do not include entries promised to admitted contexts. STATUS
 ``busy`` is set while any slot is allocated, any context is held by the loader,
