@@ -14,7 +14,7 @@
 #define NKS_DMRS_REG_BLOCK_COUNT  0x024u
 #define NKS_DMRS_REG_SAT_COUNT    0x028u
 
-/* ID: block identifier and version, this release is 1.2 */
+/* ID: block identifier and version */
 #define NKS_DMRS_ID_BLOCK_MASK    0xFFFF0000u
 #define NKS_DMRS_ID_MAJOR_MASK    0x0000FF00u
 #define NKS_DMRS_ID_MINOR_MASK    0x000000FFu

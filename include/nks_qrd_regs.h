@@ -15,7 +15,7 @@
 #define NKS_QRD_REG_ZSAT_COUNT   0x024u
 #define NKS_QRD_REG_CLAMP_COUNT  0x028u
 
-/* ID: block identifier and version, this release is 0.1 */
+/* ID: block identifier and version */
 #define NKS_QRD_ID_BLOCK_MASK    0xFFFF0000u
 #define NKS_QRD_ID_MAJOR_MASK    0x0000FF00u
 #define NKS_QRD_ID_MINOR_MASK    0x000000FFu

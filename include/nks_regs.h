@@ -13,7 +13,7 @@
 #define NKS_REG_ALPHA_LO     0x020u
 #define NKS_REG_ALPHA_HI     0x024u
 
-/* ID: block identifier and version, this release is 1.0 */
+/* ID: block identifier and version */
 #define NKS_ID_BLOCK_MASK    0xFFFF0000u
 #define NKS_ID_MAJOR_MASK    0x0000FF00u
 #define NKS_ID_MINOR_MASK    0x000000FFu
