@@ -128,9 +128,15 @@ Weaknesses
      - A slot is held from its header until its last vector is written
        out, and the ring has eight slots. With a new context on every
        vector the large build takes one vector every 25.1 cycles (10.0
-       small), and with one every two vectors 12.9 (5.3 small). The
-       specification allows this, and the requirement's rate holds from 12
-       vectors a context.
+       small), and with one every two vectors 12.9 (5.3 small). These
+       figures come from the context_churn test with contexts sent ahead,
+       so each header is offered as soon as the previous packet ends and
+       waits only for a free slot. Each vector is offered once its
+       context's last beat is accepted, the output is always ready, and the
+       period is taken from the 25th vector handshake to the last (375
+       intervals at one vector a context, 575 at two). The specification
+       allows this, and the requirement's rate holds from 12 vectors a
+       context.
    * - Vector handshake path
      - Binding at the handshake runs from ``vec_tuser`` through eight tag
        compares and the ring's close and count logic into flip-flops. It
