@@ -180,6 +180,14 @@ module nks_admit
 
 `ifndef SYNTHESIS
 
+  // checks start at the first edge after reset, since the clock may stand still through it
+  logic checks_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) checks_on_q <= 1'b0;
+    else checks_on_q <= 1'b1;
+  end
+
   quiet_in_reset :
   assert property (@(posedge clk) !rst_n |-> !vec_tready);
 
@@ -190,46 +198,50 @@ module nks_admit
   assign vec_stall = vec_tvalid && !vec_tready;
 
   vector_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) vec_stall |=> vec_tvalid);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) vec_stall |=> vec_tvalid);
 
   vector_data_held :
-  assert property (@(posedge clk) disable iff (!rst_n) vec_stall |=> $stable(vec_beat));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    vec_stall |=> $stable(vec_beat));
 
   buffer_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) filled_q[1] |-> filled_q[0]);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) filled_q[1] |-> filled_q[0]);
 
   no_push_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n) filled_q[1] |-> !push);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) filled_q[1] |-> !push);
 
   no_push_without_live_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> live_i[oldest_i]);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) push |-> live_i[oldest_i]);
 
   admission_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) adm_q.valid |=> !adm_q.valid [* PERIOD - 1]);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    adm_q.valid |=> !adm_q.valid [* PERIOD - 1]);
 
   credit_bounds :
-  assert property (@(posedge clk) disable iff (!rst_n) credits_q <= CREDIT_W'(OUT_DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    credits_q <= CREDIT_W'(OUT_DEPTH));
 
   no_admission_without_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) admit |-> credits_q != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) admit |-> credits_q != '0);
 
   no_credit_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     credit_i |-> credits_q != CREDIT_W'(OUT_DEPTH));
 
   bind_matches_tag :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     bind_o |-> live_i[bind_slot_o] && slot_i[bind_slot_o].tag == vec_tuser);
 
   unmatched_has_no_live_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) err_unmatched_o |-> match == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    err_unmatched_o |-> match == '0);
 
   stale_skips_oldest :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     stale |-> younger_slot != oldest_i && live_i[younger_slot]);
 
   admit_only_loaded :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     admit |-> head.unmatched || ready_i[head.slot]);
 
 `endif

@@ -603,8 +603,17 @@ module nks_babai
 
   default clocking cb @(posedge clk);
   endclocking
+
+  // checks start at the first edge after reset, since the clock may stand still through it
+  logic checks_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) checks_on_q <= 1'b0;
+    else checks_on_q <= 1'b1;
+  end
+
   logic in_reset;
-  assign in_reset = !rst_n;
+  assign in_reset = !rst_n || !checks_on_q;
   default disable iff (in_reset);
 
   // input spacing

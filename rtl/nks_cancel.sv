@@ -304,7 +304,16 @@ module nks_cancel
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+
+  // checks start at the first edge after reset, since the clock may stand still through it
+  logic checks_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) checks_on_q <= 1'b0;
+    else checks_on_q <= 1'b1;
+  end
+
+  default disable iff (!rst_n || !checks_on_q);
 
   logic in_next;
   logic out_next;

@@ -193,6 +193,14 @@ module nks_ctx
 
 `ifndef SYNTHESIS
 
+  // checks start at the first edge after reset, since the clock may stand still through it
+  logic checks_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) checks_on_q <= 1'b0;
+    else checks_on_q <= 1'b1;
+  end
+
   logic [SLOTS-1:0] slot_ready_q;
 
   always_ff @(posedge clk) slot_ready_q <= slot_ready;
@@ -201,14 +209,15 @@ module nks_ctx
   assert property (@(posedge clk) !run_q |-> !ctx_tready && !vec_tready);
 
   closed_when_disabled :
-  assert property (@(posedge clk) disable iff (!rst_n) !enable |-> !ctx_tready && !vec_tready);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    !enable |-> !ctx_tready && !vec_tready);
 
   admission_of_loaded_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     adm_o.valid && adm_o.bound |-> slot_ready_q[adm_o.slot]);
 
   vector_waits_for_live_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) live == '0 |-> !vec_tready);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) live == '0 |-> !vec_tready);
 
 `endif
 

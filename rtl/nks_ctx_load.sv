@@ -610,6 +610,14 @@ module nks_ctx_load
 
 `ifndef SYNTHESIS
 
+  // checks start at the first edge after reset, since the clock may stand still through it
+  logic checks_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) checks_on_q <= 1'b0;
+    else checks_on_q <= 1'b1;
+  end
+
   logic [SLOTS-1:0] loading_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -649,25 +657,27 @@ module nks_ctx_load
   assign ctx_stall = ctx_tvalid && !ctx_tready;
 
   context_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) ctx_stall |=> ctx_tvalid);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) ctx_stall |=> ctx_tvalid);
 
   context_data_held :
-  assert property (@(posedge clk) disable iff (!rst_n) ctx_stall |=> $stable(ctx_beat));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    ctx_stall |=> $stable(ctx_beat));
 
   alloc_only_free :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_o |-> alloc_free_i);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) alloc_o |-> alloc_free_i);
 
   open_only_loading :
-  assert property (@(posedge clk) disable iff (!rst_n) open_o |-> loading_q[open_slot_o]);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    open_o |-> loading_q[open_slot_o]);
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot_check
     tables_written_while_loading :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
       mult_we[s] != '0 || step_we[s] != '0 || coef_we[s] != '0 || sub_we[s] != '0
           || col_we[s] != '0 |-> loading_q[s]);
 
     slot_stable_after_loading :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
       !writable_q[s] |-> slot_q[s] == slot_last_q[s]);
   end
 
@@ -689,14 +699,16 @@ module nks_ctx_load
     end
 
     diagonal_raised :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
       d1_valid_q[u] |-> d1_diag_q[u] >= DIAG_W'(DIAG_MIN));
 
     multiples_match_diagonal :
-    assert property (@(posedge clk) disable iff (!rst_n) d1_valid_q[u] |-> multiples_exact);
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+      d1_valid_q[u] |-> multiples_exact);
 
     step_matches_diagonal :
-    assert property (@(posedge clk) disable iff (!rst_n) d2_valid_q[u] |-> step_exact);
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+      d2_valid_q[u] |-> step_exact);
   end
 
 `endif

@@ -165,22 +165,30 @@ module nks_ctx_regs
     $error("STATUS fields too narrow for the slot or credit count");
   end
 
+  // checks start at the first edge after reset, since the clock may stand still through it
+  logic checks_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) checks_on_q <= 1'b0;
+    else checks_on_q <= 1'b1;
+  end
+
   quiet_in_reset :
   assert property (@(posedge clk) !rst_n |-> !pready);
 
   ready_after_first_edge :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> pready);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) $past(rst_n) |-> pready);
 
   error_only_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) pslverr |-> psel && penable);
 
   for (genvar b = 0; b < ERR_COUNT; b++) begin : g_err_check
     fault_sets_error :
-    assert property (@(posedge clk) disable iff (!rst_n) err_set_i[b] |=> err_q[b]);
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) err_set_i[b] |=> err_q[b]);
   end
 
   irq_matches_status :
-  assert property (@(posedge clk) disable iff (!rst_n) irq == |(err_q & mask_q));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) irq == |(err_q & mask_q));
 
   logic [APB_ADDR_W+36:0] request;
   assign request = {paddr, pwrite, pwrite ? {pstrb, pwdata} : 36'b0};
@@ -192,15 +200,14 @@ module nks_ctx_regs
   assign wait_state = psel && penable && !pready;
 
   access_follows_setup :
-  assert property (@(posedge clk) disable iff (!rst_n) setup |=> psel && penable);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) setup |=> psel && penable);
 
   request_held :
-  assert property (@(posedge clk) disable iff (!rst_n) setup |=> $stable(request));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) setup |=> $stable(request));
 
   access_held_in_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) wait_state |=> psel && penable && $stable(
-      request
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    wait_state |=> psel && penable && $stable(request));
 
 `endif
 

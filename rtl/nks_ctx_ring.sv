@@ -116,39 +116,53 @@ module nks_ctx_ring
 
 `ifndef SYNTHESIS
 
+  // checks start at the first edge after reset, since the clock may stand still through it
+  logic checks_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) checks_on_q <= 1'b0;
+    else checks_on_q <= 1'b1;
+  end
+
   alloc_only_free :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_i |-> alloc_free_o);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) alloc_i |-> alloc_free_o);
 
   bind_only_live :
-  assert property (@(posedge clk) disable iff (!rst_n) bind_i |-> live_o[bind_slot_i]);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    bind_i |-> live_o[bind_slot_i]);
 
   release_only_referenced :
-  assert property (@(posedge clk) disable iff (!rst_n) release_i |-> count_q[release_slot_i] != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    release_i |-> count_q[release_slot_i] != '0);
 
   open_only_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) open_i |-> pending_q[open_slot_i]);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    open_i |-> pending_q[open_slot_i]);
 
   close_within_live :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     close_i |-> live_o[oldest_q] && close_count_i != '0
         && close_count_i <= (SLOT_W + 1)'(live_count));
 
   live_run_starts_at_oldest :
-  assert property (@(posedge clk) disable iff (!rst_n) live_o != '0 |-> live_o[oldest_q]);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    live_o != '0 |-> live_o[oldest_q]);
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot_check
     free_never_referenced :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
       state_q[s] == SLOT_FREE |-> count_q[s] == '0 && !pending_q[s]);
 
     count_in_range :
-    assert property (@(posedge clk) disable iff (!rst_n) count_q[s] <= COUNT_W'(BOUND_MAX));
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+      count_q[s] <= COUNT_W'(BOUND_MAX));
 
     ready_after_load :
-    assert property (@(posedge clk) disable iff (!rst_n) state_q[s] == SLOT_OPEN |-> ready_o[s]);
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+      state_q[s] == SLOT_OPEN |-> ready_o[s]);
 
     live_inside_run :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
       live_o[s] && SLOT_W'(s) != oldest_q |-> live_o[SLOT_W'(s)-1'b1]);
   end
 

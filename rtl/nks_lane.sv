@@ -177,21 +177,21 @@ module nks_lane #(
       end
 
       parent_row_exact :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !nks_lane.checks_on_q)
         parent.valid && parent.live |-> longint'(parent.s[ROW]) == expected);
     end
 
     // tokens travel with slot 0
     expand_keeps_token :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !nks_lane.checks_on_q)
       kids_tok.valid |-> kids_tok == parent_tok_held);
 
     expand_token_with_first :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !nks_lane.checks_on_q)
       kids_tok.valid == (kids.node.valid && kids.node.first));
 
     merge_token_with_first :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !nks_lane.checks_on_q)
       survivor_tok.valid == (survivor.valid && survivor.first));
 `endif
 
@@ -230,6 +230,14 @@ module nks_lane #(
 
   localparam logic [nks_pkg::VID_W-1:0] VID_STEP = nks_pkg::VID_W'(CFG.engines);
 
+  // checks start at the first edge after reset, since the clock may stand still through it
+  logic checks_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) checks_on_q <= 1'b0;
+    else checks_on_q <= 1'b1;
+  end
+
   // token order on the lane
   logic in_seen;
   logic out_seen;
@@ -255,15 +263,15 @@ module nks_lane #(
   end
 
   root_token_with_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     root_tok_i.valid == (root_i.valid && root_i.first));
 
   root_vid_steps_by_engines :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     root_tok_i.valid && in_seen |-> root_tok_i.vid == in_vid + VID_STEP);
 
   output_vid_steps_by_engines :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     tok_o.valid && out_seen |-> tok_o.vid == out_vid + VID_STEP);
 
 `endif

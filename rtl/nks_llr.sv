@@ -134,6 +134,14 @@ module nks_llr
 
 `ifndef SYNTHESIS
 
+  // checks start at the first edge after reset, since the clock may stand still through it
+  logic checks_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) checks_on_q <= 1'b0;
+    else checks_on_q <= 1'b1;
+  end
+
   logic [VID_W-1:0] next_vid;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -145,16 +153,18 @@ module nks_llr
   end
 
   one_lane_at_a_time :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lane_done));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) $onehot0(lane_done));
 
   lanes_four_cycles_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) final_valid |=> !final_valid [* PERIOD - 1]);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    final_valid |=> !final_valid [* PERIOD - 1]);
 
   lanes_in_admission_order :
-  assert property (@(posedge clk) disable iff (!rst_n) final_valid |-> final_tok.vid == next_vid);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    final_valid |-> final_tok.vid == next_vid);
 
   vector_on_its_lane :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     final_valid |-> lane_done == ENGINES'(1) << (final_tok.vid % VID_W'(ENGINES)));
 
 `endif

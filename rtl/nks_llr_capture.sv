@@ -154,6 +154,14 @@ module nks_llr_capture
 
 `ifndef SYNTHESIS
 
+  // checks start at the first edge after reset, since the clock may stand still through it
+  logic checks_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) checks_on_q <= 1'b0;
+    else checks_on_q <= 1'b1;
+  end
+
   logic [RANK_W-1:0] next_rank;
   logic in_burst;
   metric_t last_metric;
@@ -175,48 +183,52 @@ module nks_llr_capture
 
   // announcement a cycle ahead of slot 0
   announcement_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n) ann_i.valid |=> tok_i.valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) ann_i.valid |=> tok_i.valid);
 
   ann_t ann_last;
 
   always_ff @(posedge clk) ann_last <= ann_i;
 
   announcement_behind :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     tok_i.valid |-> ann_last.valid && tok_i.vid == ann_last.vid && tok_i.slot == ann_last.slot);
 
   // latched fields held over the burst and equal to the slot's own
   slot_fields_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) in_burst |-> $stable(slot_q));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    in_burst |-> $stable(slot_q));
 
   slot_fields_match :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     start && !tok_i.err |-> slot_q == slot_i[tok_i.slot]);
 
   slot_fields_match_in_burst :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     in_burst && !tok_o.err |-> slot_q == slot_i[tok_o.slot]);
 
   token_with_first_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     tok_i.valid == (node_i.valid && node_i.first));
 
   first_slot_rank_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> node_i.rank == '0 && !in_burst);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    start |-> node_i.rank == '0 && !in_burst);
 
   burst_back_to_back :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     in_burst |-> node_i.valid && !node_i.first && node_i.rank == next_rank);
 
   survivors_form_prefix :
-  assert property (@(posedge clk) disable iff (!rst_n) in_burst && node_i.live |-> last_live);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    in_burst && node_i.live |-> last_live);
 
   survivors_sorted :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     in_burst && node_i.live |-> node_i.metric >= last_metric);
 
   error_vector_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) start && tok_i.err |-> !node_i.live);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    start && tok_i.err |-> !node_i.live);
 
 `endif
 

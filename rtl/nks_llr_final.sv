@@ -301,14 +301,24 @@ module nks_llr_final
 
 `ifndef SYNTHESIS
 
+  // checks start at the first edge after reset, since the clock may stand still through it
+  logic checks_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) checks_on_q <= 1'b0;
+    else checks_on_q <= 1'b1;
+  end
+
   vectors_four_cycles_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_i |=> !valid_i [* PERIOD - 1]);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    valid_i |=> !valid_i [* PERIOD - 1]);
 
   inactive_layers_unused :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_i |-> (used_i & ~BUILD_BITS) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    valid_i |-> (used_i & ~BUILD_BITS) == '0);
 
   hard_metric_smallest :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     valid_i && list_live_i && !tok_i.err |-> hard_metric_i <= tok_i.c);
 
   if (GROUPS > PERIOD) begin : g_groups_check

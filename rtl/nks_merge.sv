@@ -148,27 +148,35 @@ module nks_merge #(
   end
 
 `ifndef SYNTHESIS
+  // checks start at the first edge after reset, since the clock may stand still through it
+  logic checks_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) checks_on_q <= 1'b0;
+    else checks_on_q <= 1'b1;
+  end
+
   a_one_retire :
-  assert property (@(posedge clk) disable iff (!rst_n) !(&bank_retire))
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) !(&bank_retire))
   else $error("both banks retiring");
 
   a_burst_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     slot_valid |-> kids_i.node.first == (fill_count_q == '0))
   else $error("burst start out of place");
 
   a_burst_rank :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_valid |-> kids_i.node.rank == slot)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    slot_valid |-> kids_i.node.rank == slot)
   else $error("parent rank differs from its slot");
 
   a_empty_stays :
-  assert property (@(posedge clk) disable iff (!rst_n) node_o.valid && !node_o.first && !$past(
-      node_o.live
-  ) |-> !node_o.live)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    node_o.valid && !node_o.first && !$past(node_o.live) |-> !node_o.live)
   else $error("survivor after an empty slot");
 
   a_ann_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n) ann_o.valid |=> tok_o.valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) ann_o.valid |=> tok_o.valid)
   else $error("announcement without its token");
 
   ann_t ann_last;
@@ -176,12 +184,12 @@ module nks_merge #(
   always_ff @(posedge clk) ann_last <= ann_o;
 
   a_ann_behind :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     tok_o.valid |-> ann_last.valid && tok_o.vid == ann_last.vid && tok_o.slot == ann_last.slot)
   else $error("token without its announcement");
 
   a_sorted_out :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     node_o.valid && !node_o.first && node_o.live |-> node_o.metric >= $past(
       node_o.metric
   ))

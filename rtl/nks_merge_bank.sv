@@ -304,11 +304,11 @@ module nks_merge_bank #(
 
 `ifndef SYNTHESIS
     a_staged_free :
-    assert property (@(posedge clk) disable iff (!rst_n) fill_valid_i |-> !staged_q)
+    assert property (@(posedge clk) disable iff (!rst_n || !nks_merge_bank.checks_on_q)
+      fill_valid_i |-> !staged_q)
     else $error("root arrived before the previous root of its bank entered");
-
     a_single_slot :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !nks_merge_bank.checks_on_q)
       fill_valid_i |-> fill_rank_i == '0 && fill_last_i)
     else $error("more than one parent at the root level");
 `endif
@@ -489,6 +489,14 @@ module nks_merge_bank #(
   assign retire_o = retiring;
 
 `ifndef SYNTHESIS
+  // checks start at the first edge after reset, since the clock may stand still through it
+  logic checks_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) checks_on_q <= 1'b0;
+    else checks_on_q <= 1'b1;
+  end
+
   logic sorted;
   logic [METRIC_W:0] head_order;
   assign head_order = {entry_q[0].dead, entry_q[0].metric};
@@ -500,63 +508,63 @@ module nks_merge_bank #(
   end
 
   a_fill_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     fill_valid |-> (state_q == BANK_IDLE && fill_rank == '0) ||
                    (state_q == BANK_FILL && fill_rank != '0))
   else $error("fill into a busy bank");
 
   a_fill_rank :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     fill_valid && fill_rank != '0 |-> occupied_q == FILL'((1 << fill_rank) - 1))
   else $error("fill slot out of order");
 
   a_burst_row :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     fill_valid && fill_rank != '0 |-> fill_kids.step == step_q && fill_kids.max_sym == max_sym_q)
   else $error("row step or size changed within a vector");
 
   a_empty_key :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     fill_valid && !fill_kids.node.live |-> fill_kids.key == METRIC_MAX)
   else $error("metric given for an empty slot");
 
   a_second_after_key :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     fill_valid && fill_kids.node.live |-> fill_kids.second >= fill_kids.key)
   else $error("second child of a parent below its first");
 
   a_second_absent :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     fill_valid && fill_kids.node.live && fill_kids.key != METRIC_MAX && !walk_fill.next_live |->
         fill_kids.second == METRIC_MAX)
   else $error("metric given for a second child that does not exist");
 
   a_token_free :
-  assert property (@(posedge clk) disable iff (!rst_n) tok_valid_i |-> !held_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) tok_valid_i |-> !held_q)
   else $error("token while the bank holds one");
 
   a_retire_full :
-  assert property (@(posedge clk) disable iff (!rst_n) retiring |-> &occupied_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) retiring |-> &occupied_q)
   else $error("retire from a partly filled bank");
 
   a_sorted :
-  assert property (@(posedge clk) disable iff (!rst_n) retiring |-> sorted)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) retiring |-> sorted)
   else $error("frontier out of order");
 
   a_key_grows :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     retiring && !entry_q[0].dead && walk_head.next_live |->
         walk_head.next_metric >= entry_q[0].metric)
   else $error("next child of a parent below its last");
 
   a_sides_clamped :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     retiring |-> walk_head.lo.w <= WIDE_SAT && walk_head.lo.diff <= WIDE_SAT &&
         walk_head.hi.w <= WIDE_SAT && walk_head.hi.diff <= WIDE_SAT && step_q <= WIDE_SAT)
   else $error("side sum above the saturation point");
 
   a_head_grows :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     retiring && slot_q != '0 |-> head_order >= $past(
       head_order
   ))

@@ -89,6 +89,14 @@ module nks_out
 
 `ifndef SYNTHESIS
 
+  // checks start at the first edge after reset, since the clock may stand still through it
+  logic checks_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) checks_on_q <= 1'b0;
+    else checks_on_q <= 1'b1;
+  end
+
   logic [VID_W-1:0] write_vid_q;
   logic [1:0] at_port_q;
 
@@ -103,7 +111,7 @@ module nks_out
   end
 
   llr_stable_until_accepted :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     llr_tvalid && !llr_tready |=> llr_tvalid && $stable(
       llr_tdata
   ) && $stable(
@@ -113,27 +121,31 @@ module nks_out
   ));
 
   no_write_to_occupied_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_i.valid |-> !occupied_q[beat_i.vid]);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    beat_i.valid |-> !occupied_q[beat_i.vid]);
 
   writes_in_vid_order :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_i.valid |-> beat_i.vid == write_vid_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    beat_i.valid |-> beat_i.vid == write_vid_q);
 
   reads_in_vid_order :
-  assert property (@(posedge clk) disable iff (!rst_n) read |=> read_vid_q == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) read |=> read_vid_q == $past(
       read_vid_q
   ) + 1'b1);
 
   read_only_written_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) read |-> occupied_q[read_vid_q]);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    read |-> occupied_q[read_vid_q]);
 
   credit_per_read :
-  assert property (@(posedge clk) disable iff (!rst_n) at_port_q == 2'(llr_tvalid));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) at_port_q == 2'(llr_tvalid));
 
   credit_after_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) credit_o == $past(llr_tvalid && llr_tready));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    credit_o == $past(llr_tvalid && llr_tready));
 
   release_on_bound_write :
-  assert property (@(posedge clk) disable iff (!rst_n) release_o |-> beat_i.valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) release_o |-> beat_i.valid);
 
   quiet_in_reset :
   assert property (@(posedge clk) !rst_n |-> !llr_tvalid);

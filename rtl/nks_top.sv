@@ -226,6 +226,14 @@ module nks_top #(
     $error("engines per level must be a power of two of at least 2");
   end
 
+  // checks start at the first edge after reset, since the clock may stand still through it
+  logic checks_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) checks_on_q <= 1'b0;
+    else checks_on_q <= 1'b1;
+  end
+
   // scoreboard of admitted vectors
   logic llr_beat;
   logic [nks_pkg::LLR_DATA_W+nks_pkg::LLR_USER_W:0] llr_word;
@@ -270,30 +278,35 @@ module nks_top #(
 
   // admission and buffer writes
   admission_in_vid_order :
-  assert property (@(posedge clk) disable iff (!rst_n) adm.valid |-> adm.vid == adm_vid);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    adm.valid |-> adm.vid == adm_vid);
 
   credits_never_exceeded :
-  assert property (@(posedge clk) disable iff (!rst_n) in_flight <= CREDITS);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) in_flight <= CREDITS);
 
   no_admission_without_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) in_flight == CREDITS |-> !adm.valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    in_flight == CREDITS |-> !adm.valid);
 
   writes_in_admission_order :
-  assert property (@(posedge clk) disable iff (!rst_n) beat.valid |-> beat.vid == write_vid);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    beat.valid |-> beat.vid == write_vid);
 
   no_write_without_admission :
-  assert property (@(posedge clk) disable iff (!rst_n) beat.valid |-> buffered < in_flight);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    beat.valid |-> buffered < in_flight);
 
   write_within_latency_limit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     buffered < in_flight |-> cycle - adm_cycle[write_vid] < LATENCY_LIMIT);
 
   // output beats
   no_beat_without_write :
-  assert property (@(posedge clk) disable iff (!rst_n) llr_tvalid |-> buffered != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    llr_tvalid |-> buffered != '0);
 
   beat_in_admission_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     llr_beat |-> llr_tuser[nks_pkg::USER_TAG_LSB+:nks_pkg::TAG_W] == head.tag
         && llr_tlast == head.last);
 
@@ -305,10 +318,10 @@ module nks_top #(
   end
 
   credit_after_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) credit == llr_beat_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) credit == llr_beat_q);
 
   llr_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     llr_tvalid && !llr_tready |=> llr_tvalid && $stable(
       llr_word
   ));
