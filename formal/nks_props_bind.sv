@@ -124,7 +124,6 @@ module nks_ring_props
     input logic rst_n,
     input logic alloc_i,
     input logic [SLOT_W-1:0] alloc_ptr_o,
-    input logic [SLOTS-1:0] hold_i,
     input logic bind_i,
     input logic [SLOT_W-1:0] bind_slot_i,
     input logic release_i,
@@ -167,7 +166,7 @@ module nks_ring_props
 
     ring_idle_closed_slot_freed :
     assert property (@(posedge clk) disable iff (!rst_n)
-      state[s] == STATE_CLOSED && in_flight_q[s] == '0 && !pending_q[s] && !hold_i[s]
+      state[s] == STATE_CLOSED && in_flight_q[s] == '0 && !pending_q[s]
           |=> state[s] == STATE_FREE);
   end
 
@@ -425,7 +424,6 @@ bind nks_ctx_ring nks_ring_props u_ring_props (
     .rst_n(rst_n),
     .alloc_i(alloc_i),
     .alloc_ptr_o(alloc_ptr_o),
-    .hold_i(hold_i),
     .bind_i(bind_i),
     .bind_slot_i(bind_slot_i),
     .release_i(release_i),
