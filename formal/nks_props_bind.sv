@@ -70,46 +70,56 @@ module nks_out_props
     if (beat_i.valid) shadow_q[beat_i.vid] <= {beat_i.data, beat_i.user, beat_i.last};
   end
 
+  // checks start at the first edge after reset, since the clock may stand still through it
+  logic checks_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) checks_on_q <= 1'b0;
+    else checks_on_q <= 1'b1;
+  end
+
   // order and count
   out_beat_in_vid_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     llr_tvalid |-> word == shadow_q[port_sequence[VID_W-1:0]]);
 
   out_write_in_vid_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     beat_i.valid |-> beat_i.vid == written_q[VID_W-1:0]);
 
   out_unread_writes_fit :
-  assert property (@(posedge clk) disable iff (!rst_n) written_q - read_count <= DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    written_q - read_count <= DEPTH);
 
   out_occupancy_is_unread_writes :
-  assert property (@(posedge clk) disable iff (!rst_n) occupancy == written_q - read_count);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    occupancy == written_q - read_count);
 
   out_one_beat_at_port :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     read_count - accepted_q == COUNT_W'(llr_tvalid));
 
   // credits
   out_credits_match_free_entries :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     written_q - credited_q == occupancy + COUNT_W'(llr_tvalid) + COUNT_W'(credit_o));
 
   out_credit_per_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) credit_o == taken_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) credit_o == taken_q);
 
   out_release_on_bound_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     release_o == (beat_i.valid && beat_i.bound) && (!release_o || release_slot_o == beat_i.slot));
 
   // handshake and progress
   out_stalled_beat_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     llr_tvalid && !llr_tready |=> llr_tvalid && $stable(
       word
   ));
 
   out_waiting_beat_presented :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     waiting && (llr_tready || !llr_tvalid) |=> presented);
 
   out_quiet_in_reset :
@@ -154,33 +164,41 @@ module nks_ring_props
     end
   end
 
+  logic checks_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) checks_on_q <= 1'b0;
+    else checks_on_q <= 1'b1;
+  end
+
   // ownership and freeing
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
     ring_free_slot_owns_nothing :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
       state[s] == STATE_FREE |-> in_flight_q[s] == '0);
 
     ring_alloc_owns_nothing :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
       alloc_i && alloc_ptr_o == SLOT_W'(s) |-> in_flight_q[s] == '0);
 
     ring_idle_closed_slot_freed :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
       state[s] == STATE_CLOSED && in_flight_q[s] == '0 && !pending_q[s]
           |=> state[s] == STATE_FREE);
   end
 
   ring_bind_only_live :
-  assert property (@(posedge clk) disable iff (!rst_n) bind_i |-> live_o[bind_slot_i]);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    bind_i |-> live_o[bind_slot_i]);
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_ready
     ring_ready_when_loaded :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
       ready_o[s] == (state[s] != STATE_FREE && !pending_q[s]));
   end
 
   ring_alloc_in_ring_order :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_ptr_o == allocated_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) alloc_ptr_o == allocated_q);
 
 endmodule
 
@@ -248,39 +266,50 @@ module nks_admit_props
     end
   end
 
+  logic checks_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) checks_on_q <= 1'b0;
+    else checks_on_q <= 1'b1;
+  end
+
   // binding at the handshake
   admit_bind_oldest_live_tag :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     bind_o |-> tag_live[bind_slot_o] && tag_before_target == '0);
 
   admit_unmatched_without_live_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) err_unmatched_o |-> tag_live == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    err_unmatched_o |-> tag_live == '0);
 
   admit_no_vector_without_live_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) live_i == '0 |-> !vec_tready);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    live_i == '0 |-> !vec_tready);
 
   admit_last_closes_bound_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     bind_o && vec_tlast |-> close_o
         && close_count_o == {1'b0, SLOT_W'(bind_slot_o - oldest_i)} + 1'b1);
 
   admit_only_loaded :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     admit |-> head_unmatched || ready_i[head_slot]);
 
   // spacing, credits and progress
   admit_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) adm_valid |-> since_admit_q >= 3'(PERIOD));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    adm_valid |-> since_admit_q >= 3'(PERIOD));
 
   admit_credits_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) free_credits_o <= CREDIT_W'(OUT_DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    free_credits_o <= CREDIT_W'(OUT_DEPTH));
 
   admit_credits_match_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     COUNT_W'(free_credits_o) == DEPTH - (admitted_q - returned_q) - COUNT_W'(adm_valid));
 
   admit_ready_head_admitted :
-  assert property (@(posedge clk) disable iff (!rst_n) waited_q < 3'(PERIOD));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) waited_q < 3'(PERIOD));
 
 endmodule
 
@@ -380,25 +409,33 @@ module nks_merge_props
     end
   end
 
+  logic checks_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) checks_on_q <= 1'b0;
+    else checks_on_q <= 1'b1;
+  end
+
   merge_survivors_sorted :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     node_o.valid && !node_o.first && node_o.live |-> previous_live_q
         && node_o.metric >= previous_metric_q);
 
   merge_first_is_smallest :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     node_o.valid && node_o.first && node_o.live |-> node_o.metric == burst_min_q[out_side_q]);
 
   merge_at_most_k :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     node_o.valid |-> survivors <= burst_k && survivors <= K_W'(K_MAX));
 
   merge_one_bank_retires :
-  assert property (@(posedge clk) disable iff (!rst_n) !(bank_retire[0] && bank_retire[1]));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    !(bank_retire[0] && bank_retire[1]));
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
     merge_fill_into_free_bank :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
       bank_fill[b] |-> bank_state[b] == BANK_IDLE || bank_state[b] == BANK_FILL);
   end
 
