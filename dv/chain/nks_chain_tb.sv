@@ -134,15 +134,23 @@ module nks_chain_tb (
   assign link_context_word = {link_ctx_tlast, link_ctx_tdata};
   assign link_vector_word  = {link_vec_tlast, link_vec_tuser, link_vec_tdata};
 
+  // checks start at the first edge after reset, since the clock may stand still through it
+  logic checks_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) checks_on_q <= 1'b0;
+    else checks_on_q <= 1'b1;
+  end
+
   // link between the blocks
   link_context_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
       link_ctx_tvalid && !link_ctx_tready |=> link_ctx_tvalid && $stable(
       link_context_word
   ));
 
   link_vector_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
       link_vec_tvalid && !link_vec_tready |=> link_vec_tvalid && $stable(
       link_vector_word
   ));
@@ -150,7 +158,7 @@ module nks_chain_tb (
   // the detector takes every beat after a packet's first without waiting, while it is
   // enabled, which the chain never changes
   link_context_taken :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
       link_ctx_tvalid && link_ctx_tready && !link_ctx_tlast
       |=> !link_ctx_tvalid || link_ctx_tready);
 `endif
