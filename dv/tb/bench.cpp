@@ -337,9 +337,12 @@ void Bench::sample_and_clock() {
 
   top_->clk = 1;
   settle_eval();
+  // The first failed assertion also raises the finish flag, which silences every later one, so both
+  // flags are cleared to count each failure.
   if (context_->gotError()) {
     check(false, "design assertion failed");
     context_->gotError(false);
+    context_->gotFinish(false);
   }
 
   // stream handshakes first, then the output, then APB
