@@ -174,13 +174,12 @@ bool Bench::vec_ready() const { return sampled_vec_ready_; }
 bool Bench::vec_valid() const { return sampled_vec_valid_; }
 bool Bench::llr_valid() const { return sampled_llr_valid_; }
 
-void Bench::start_reset(int cycles, int e0_addr, bool e0_write, uint32_t e0_data) {
+void Bench::enter_reset() {
   top_->rst_n = 0;
   top_->ctx_tvalid = 0;
   top_->vec_tvalid = 0;
   top_->psel = 0;
   top_->penable = 0;
-  top_->eval();
   in_reset_ = true;
   model.reset();
   discarded_ += static_cast<int>(in_flight_.size());
@@ -196,6 +195,17 @@ void Bench::start_reset(int cycles, int e0_addr, bool e0_write, uint32_t e0_data
   e1_vector_transfer = false;
   apb_against_model_ = true;
   violations_seen_ = model.violations().size();
+}
+
+void Bench::check_reset_levels(const std::string& when) {
+  if (top_->ctx_tready || top_->vec_tready || top_->llr_tvalid || top_->pready) {
+    check(false, "a ready, llr_tvalid or pready is high " + when);
+  }
+}
+
+void Bench::start_reset(int cycles, int e0_addr, bool e0_write, uint32_t e0_data) {
+  enter_reset();
+  top_->eval();
 
   for (int count = 0; count < cycles; ++count) {
     if (count == cycles - 1 && e0_addr >= 0) {
@@ -228,6 +238,55 @@ void Bench::start_reset(int cycles, int e0_addr, bool e0_write, uint32_t e0_data
     if (apb_done_) check(false, "APB access completed at the first edge after reset, while pready was low");
     // the streams can take their first beat at the same edge, which the model applies before the
     // read, so the tests check this read against the reset values instead
+    apb_against_model_ = false;
+    step();
+    apb_against_model_ = true;
+    e0_read_done = apb_done_;
+    e0_read_data = apb_rdata_;
+    apb_done_ = false;
+  }
+}
+
+void Bench::reset_clock_stopped(int periods, bool fall_with_clock_high, int e0_addr, bool e0_write,
+                                uint32_t e0_data) {
+  // at power-up rst_n falls at time zero, after the constructor's evaluation and before any edge
+  bool power_up = cycle_ == 0 && context_->time() == 0;
+  if (!power_up && !fall_with_clock_high) {
+    top_->clk = 0;
+    settle_eval();
+  }
+  enter_reset();
+  settle_eval();
+  if (top_->clk) {
+    top_->clk = 0;
+    settle_eval();
+  }
+  for (int unit = 0; unit < 2 * periods; ++unit) {
+    check_reset_levels("while the clock is stopped in reset");
+    settle_eval();
+  }
+  check_reset_levels("while the clock is stopped in reset");
+
+  top_->rst_n = 1;
+  settle_eval();
+  if (top_->pready) check(false, "pready high between the release and E0");
+
+  // setup phase at E0, access phase completing at the edge after it
+  release_cycle_ = cycle_;
+  if (e0_addr >= 0) {
+    apb_queued_ = true;
+    apb_write_ = e0_write;
+    apb_addr_ = static_cast<uint32_t>(e0_addr) & 0xFFC;
+    apb_data_ = e0_data;
+    apb_strb_ = 0xF;
+    apb_done_ = false;
+  }
+  drive();
+  step();
+  e0_cycle = cycle_ - 1;
+  e0_time = context_->time() - 1;
+  if (e0_addr >= 0) {
+    if (apb_done_) check(false, "APB access completed at E0");
     apb_against_model_ = false;
     step();
     apb_against_model_ = true;

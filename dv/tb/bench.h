@@ -80,6 +80,10 @@ class Bench {
   void reset(int cycles, int e0_read_addr = -1);
   // reset with a write completing at the first edge after release
   void reset_with_write(int cycles, uint32_t addr, uint32_t data);
+  // reset with no rising edge until E0, which also serves at power-up when nothing has run yet; an
+  // optional APB access is set up at E0 and completes at the next edge
+  void reset_clock_stopped(int periods, bool fall_with_clock_high, int e0_addr = -1, bool e0_write = false,
+                           uint32_t e0_data = 0);
   void step();
   void run(long cycles);
   bool drain(long limit);
@@ -137,6 +141,9 @@ class Bench {
   long bit_errors = 0;
   long bits_checked = 0;
   uint32_t e0_read_data = 0;
+  // edge and simulation time of E0 after the last stopped-clock reset
+  long e0_cycle = -1;
+  uint64_t e0_time = 0;
   bool e0_read_done = false;
   bool e0_stream_transfer = false;
   // received beats are written here when set, one line each
@@ -156,6 +163,8 @@ class Bench {
   void sample_and_clock();
   void compare_beat(int vector_index);
   void restart_streams();
+  void enter_reset();
+  void check_reset_levels(const std::string& when);
   void start_reset(int cycles, int e0_addr, bool e0_write, uint32_t e0_data);
 
   std::unique_ptr<Vnks_top> top_;
