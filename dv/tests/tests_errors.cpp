@@ -41,27 +41,28 @@ class Plan {
     spec_.prune = {0, 1, 2};
   }
 
-  int context(int vectors, const Edit& edit = nullptr) {
-    Scenario scratch;
-    RandomSpec spec = spec_;
-    spec.vectors_per_context = vectors;
-    add_random_contexts(&scratch, bench_->build, spec, &bench_->rng, 1);
-    ContextItem item = scratch.contexts[0];
-    tag_ = (tag_ + 1) % kContextTags;
-    item.fields.tag = static_cast<uint8_t>(tag_);
-    if (edit) edit(&item.fields);
-    item.beats = encode_fields(bench_->build, item.fields);
-    scramble_ignored(bench_->build, &item.beats, &bench_->rng);
+  int context(int vectors, const Edit& edit = nullptr) { return add(spec_, vectors, edit); }
 
-    Scenario& scenario = bench_->scenario;
-    int index = static_cast<int>(scenario.contexts.size());
-    scenario.contexts.push_back(item);
-    for (VectorItem vector : scratch.vectors) {
-      vector.tag = item.fields.tag;
-      vector.context = index;
-      vector.has_sent = vector.has_sent && !edit;
-      scenario.vectors.push_back(vector);
-    }
+  // two 16-QAM layers, K 4, pruning off
+  int fixed(int vectors, uint8_t tag) {
+    RandomSpec spec = spec_;
+    spec.layers_min = 2;
+    spec.layers_max = 2;
+    spec.k = {4};
+    spec.prune = {0};
+    return add(spec, vectors, [tag](nks::ContextFields* f) {
+      f->tag = tag;
+      f->mod[0] = 2;
+      f->mod[1] = 2;
+    });
+  }
+
+  // a packet of full length whose last beat has no TLAST
+  int unterminated(int vectors) { return unterminate(context(vectors)); }
+
+  int unterminate(int index) {
+    ContextItem& item = bench_->scenario.contexts[index];
+    item.last.assign(item.beats.size(), false);
     return index;
   }
 
@@ -69,14 +70,6 @@ class Plan {
   int truncated(int vectors, int beats) {
     int index = context(vectors);
     bench_->scenario.contexts[index].beats.resize(beats);
-    return index;
-  }
-
-  // a packet of full length whose last beat has no TLAST
-  int unterminated(int vectors) {
-    int index = context(vectors);
-    ContextItem& item = bench_->scenario.contexts[index];
-    item.last.assign(item.beats.size(), false);
     return index;
   }
 
@@ -132,6 +125,30 @@ class Plan {
   }
 
  private:
+  int add(const RandomSpec& base, int vectors, const Edit& edit) {
+    Scenario scratch;
+    RandomSpec spec = base;
+    spec.vectors_per_context = vectors;
+    add_random_contexts(&scratch, bench_->build, spec, &bench_->rng, 1);
+    ContextItem item = scratch.contexts[0];
+    tag_ = (tag_ + 1) % kContextTags;
+    item.fields.tag = static_cast<uint8_t>(tag_);
+    if (edit) edit(&item.fields);
+    item.beats = encode_fields(bench_->build, item.fields);
+    scramble_ignored(bench_->build, &item.beats, &bench_->rng);
+
+    Scenario& scenario = bench_->scenario;
+    int index = static_cast<int>(scenario.contexts.size());
+    scenario.contexts.push_back(item);
+    for (VectorItem vector : scratch.vectors) {
+      vector.tag = item.fields.tag;
+      vector.context = index;
+      vector.has_sent = vector.has_sent && !edit;
+      scenario.vectors.push_back(vector);
+    }
+    return index;
+  }
+
   Bench* bench_;
   RandomSpec spec_;
   int tag_;
