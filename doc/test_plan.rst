@@ -25,7 +25,8 @@ Features
      - traffic (all styles), case, bit-exact against the model
      - pruning_on, fewer_layers, mixed_modulations, the modulation points
    * - Binding in allocation order, ring wrap and slot release
-     - traffic with ``+random_vpc`` and slow context valid, ring assertions
+     - traffic with ``+random_vpc`` and slow context valid, status_discard,
+       ring assertions
      - ring_full
    * - Stale and unmatched vectors, header and framing faults
      - none yet

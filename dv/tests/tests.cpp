@@ -405,6 +405,7 @@ bool run_test(const std::string& name, Bench* bench, const Options& options) {
       {"stale_slow_context", stale_slow_context},
       {"regs_err", regs_err},
       {"regs_status", regs_status},
+      {"status_discard", status_discard},
       {"regs_set_wins", regs_set_wins},
       {"reset_busy", reset_busy},
       {"reset_discard", reset_discard},

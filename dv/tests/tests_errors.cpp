@@ -821,6 +821,39 @@ void regs_status(Bench* bench, const Options& options) {
   finish(bench, 0, kStatusIdle, 0, "regs_status");
 }
 
+// A slot whose packet lacks its last TLAST is complete at its last beat, so it is freed once its
+// vectors are written, while the beats up to the next TLAST are still being discarded.
+
+void status_discard(Bench* bench, const Options& options) {
+  start(bench, options, kErrFraming);
+  Plan plan(bench);
+  int open = plan.unterminate(plan.fixed(2, 0));
+  plan.filler(2);
+  plan.context(3);
+  bench->traffic.context_limit = 0;
+  expect_status(bench, kStatusIdle, "ring empty after reset");
+
+  bench->traffic.context_limit = open + 1;
+  long stop = bench->cycle() + 5000;
+  while (bench->received_vectors() < 2 && bench->cycle() < stop && !bench->hung()) bench->step();
+  bench->check(bench->received_vectors() == 2 && bench->contexts_sent() == open + 1,
+               std::to_string(bench->received_vectors()) + " of 2 beats back from the unterminated packet");
+  expect_errors(bench, 2, "vectors of the unterminated packet");
+  bench->run(40);
+  expect_status(bench, kStatusIdle, "slot closed and its vectors written, discarding");
+
+  bench->traffic.context_limit = open + 2;
+  while (bench->contexts_sent() < open + 2 && bench->cycle() < stop && !bench->hung()) bench->step();
+  bench->run(20);
+  expect_status(bench, kStatusIdle, "discarded run ended");
+  expect_err(bench, kErrFraming, "status_discard");
+  clear_err(bench);
+
+  // the next packet is taken as a context again
+  if (!run_phase(bench, -1)) return;
+  finish(bench, 0, kStatusIdle, 2, "status_discard");
+}
+
 // A fault and a write-one-to-clear of the same bit at one edge. The set edge is not visible at the
 // ports, so it is found from irq. The lag from a clear to irq falling is measured first, and the
 // same lag separates the set from irq rising, whether irq is registered or not. Each run replays

@@ -15,6 +15,7 @@ void stale_ring(Bench* bench, const Options& options);
 void stale_slow_context(Bench* bench, const Options& options);
 void regs_err(Bench* bench, const Options& options);
 void regs_status(Bench* bench, const Options& options);
+void status_discard(Bench* bench, const Options& options);
 void regs_set_wins(Bench* bench, const Options& options);
 void reset_busy(Bench* bench, const Options& options);
 void reset_discard(Bench* bench, const Options& options);
