@@ -56,7 +56,7 @@ Features
      - latency, throughput, both also at K max
      - none
    * - Reset under traffic and the first edge after reset
-     - reset_traffic, regs_reset
+     - reset_traffic, regs_reset, reset_stopped_clock
      - reset_in_traffic, apb_at_release
    * - Context changes at full rate, contexts ahead, just in time, late and faulty
      - context_churn, churn_throughput

@@ -409,6 +409,7 @@ bool run_test(const std::string& name, Bench* bench, const Options& options) {
       {"regs_set_wins", regs_set_wins},
       {"reset_busy", reset_busy},
       {"reset_discard", reset_discard},
+      {"reset_stopped_clock", reset_stopped_clock},
       {"ties", ties},
       {"qpsk_full_k", qpsk_full_k},
       {"saturated_order", saturated_order},

@@ -1113,4 +1113,110 @@ void reset_busy(Bench* bench, const Options& options) {
   bench->report_stats("reset_busy");
 }
 
+// Resets with the clock stopped low, so that no rising edge falls inside the reset: one from time zero,
+// one after a context's last beat has left, and some with beats in flight. Each release is followed by
+// an APB access set up at E0 and by traffic against the model.
+
+namespace {
+
+struct E0Access {
+  uint32_t addr;
+  bool write;
+  uint32_t reset;
+};
+
+const E0Access kE0Accesses[] = {
+    {reg::kId, false, 0x4E4B0102},
+    {reg::kStatus, false, kStatusIdle},
+    {reg::kErr, false, 0x0},
+    {reg::kAlphaLo, false, 0x535A6066},
+    {reg::kIrqMask, true, 0x0},
+    {reg::kAlphaHi, true, 0x4040464D},
+};
+
+void stopped_reset(Bench* bench, const E0Access& access, bool fall_with_clock_high, const std::string& when) {
+  uint32_t data = access.write ? static_cast<uint32_t>(bench->rng()) : 0;
+  if (access.addr == reg::kIrqMask) data &= 0xF;
+  bench->reset_clock_stopped(3, fall_with_clock_high, static_cast<int>(access.addr), access.write, data);
+  std::printf("reset_stopped_clock: %s, rst_n fell with clk %s, E0 at edge %ld (time %llu)\n", when.c_str(),
+              fall_with_clock_high ? "high" : "low", bench->e0_cycle,
+              static_cast<unsigned long long>(bench->e0_time));
+  bench->check(bench->e0_read_done, when + ": APB access set up at E0 did not complete at the next edge");
+  if (access.write) {
+    bool slverr = false;
+    uint32_t value = bench->apb_read(access.addr, &slverr);
+    bench->check(value == data && !slverr, when + ": write at E0 reads back " + hex(value) + ", wrote " + hex(data));
+  } else {
+    bench->check(bench->e0_read_data == access.reset,
+                 when + ": read of " + hex(access.addr) + " set up at E0 gave " + hex(bench->e0_read_data) +
+                     ", reset value " + hex(access.reset));
+  }
+}
+
+}  // namespace
+
+void reset_stopped_clock(Bench* bench, const Options& options) {
+  bench->traffic.ctx_valid = options.real("ctx_valid", 0.8);
+  bench->traffic.vec_valid = options.real("vec_valid", 0.8);
+  bench->traffic.llr_ready = options.real("llr_ready", 0.8);
+  bench->set_watchdog(options.number("watchdog", 4000));
+  Plan plan(bench);
+
+  // power-up, rst_n low from time zero
+  bench->check(bench->cycle() == 0, "the power-up reset does not start at time zero");
+  for (int index = 0; index < 3; ++index) plan.context(draw(bench, 1, 6));
+  bench->traffic.context_limit = 0;
+  stopped_reset(bench, kE0Accesses[0], false, "power-up");
+  if (!run_phase(bench, 3)) return;
+
+  // after a normal reset, one context's beats all back, then five idle cycles
+  bench->reset(4);
+  int shape = plan.fixed(3, 5);
+  bench->traffic.context_limit = shape + 1;
+  int goal = vectors_of(*bench, shape + 1);
+  long stop = bench->cycle() + 5000;
+  while (bench->received_vectors() < goal && bench->cycle() < stop && !bench->hung()) bench->step();
+  bench->check(bench->received_vectors() == goal && bench->outstanding() == 0,
+               std::to_string(bench->received_vectors()) + " of " + std::to_string(goal) +
+                   " beats back before the reset");
+  bench->run(5);
+  stopped_reset(bench, kE0Accesses[1], false, "five cycles after the last beat");
+
+  // beats in flight
+  int resets = static_cast<int>(options.number("resets", 4));
+  int busy = 0;
+  for (int index = 0; index < resets; ++index) {
+    for (int count = 0; count < 6; ++count) plan.context(draw(bench, 1, 8));
+    bench->traffic.context_limit = -1;
+    long earliest = bench->cycle() + draw(bench, 30, 150);
+    long latest = earliest + 3000;
+    while (bench->cycle() < latest && !bench->hung()) {
+      bench->step();
+      if (bench->cycle() >= earliest && bench->outstanding() >= 4) {
+        ++busy;
+        break;
+      }
+    }
+    const E0Access& access = kE0Accesses[2 + index % 4];
+    stopped_reset(bench, access, (bench->rng() & 1) != 0, "reset " + std::to_string(index) + " in traffic");
+  }
+  bench->check(busy == resets, std::to_string(busy) + " of " + std::to_string(resets) +
+                                   " resets found four or more beats in flight");
+
+  for (int count = 0; count < 4; ++count) plan.context(draw(bench, 1, 8));
+  bench->traffic.context_limit = -1;
+  if (bench->drain(100000)) bench->settle(kQuiet);
+  bool complete = bench->all_sent() && bench->outstanding() == 0 &&
+                  bench->received_vectors() + bench->discarded_vectors() == bench->sent_vectors();
+  bench->check(complete, std::to_string(bench->sent_vectors()) + " vectors sent, " +
+                             std::to_string(bench->received_vectors()) + " beats received, " +
+                             std::to_string(bench->discarded_vectors()) + " discarded by reset");
+  bench->check(bench->model.outstanding() == 0 && bench->model.pending_vectors() == 0,
+               "model still expects " + std::to_string(bench->model.outstanding()) + " beats");
+  expect_errors(bench, 0, "reset_stopped_clock");
+  expect_err(bench, 0, "reset_stopped_clock");
+  expect_status(bench, kStatusIdle, "reset_stopped_clock");
+  bench->report_stats("reset_stopped_clock");
+}
+
 }  // namespace nks_tb

@@ -19,5 +19,6 @@ void status_discard(Bench* bench, const Options& options);
 void regs_set_wins(Bench* bench, const Options& options);
 void reset_busy(Bench* bench, const Options& options);
 void reset_discard(Bench* bench, const Options& options);
+void reset_stopped_clock(Bench* bench, const Options& options);
 
 }  // namespace nks_tb
