@@ -29,7 +29,8 @@ Features
        ring assertions
      - ring_full
    * - Stale and unmatched vectors, header and framing faults
-     - none yet
+     - err_header, err_framing, bind_lost_context, bind_lost_tlast,
+       bind_mismatch, bind_early, stale_ring, stale_slow_context, regs_err
      - stale_closed, unmatched_vector, error_llr
    * - Admission spacing, credits and order under backpressure
      - traffic with ``+llr_ready`` and ``+ready_burst``, throughput, top-level
