@@ -27,6 +27,17 @@ Missed targets
        clock tree, no DRC and no power figure exist. The large build is
        synthesized and timed (``make synth-large``), and the small build is
        laid out.
+   * - 480 MHz before layout, large build (``make synth-large``)
+     - no negative setup slack at the slow corner
+     - -17.9 ps, 3 failing endpoints
+     - The three endpoints are the square outputs of one expand stage 2
+       (lane 1, level 5), an 18-bit signed square from the head register in
+       one cycle. That stage is unchanged since it met the clock by 4.8 ps,
+       but the slot mend elsewhere in the design moved synthesis onto
+       another result for it. One RTL attempt formed the square from the
+       ones' complement magnitude m as m² + s(2m + 1) and gave -31.3 ps at
+       12 endpoints, so it was not kept. The small build meets the clock
+       before layout (+44.7 ps) and after routing at both corners.
 
 Checks run in part
 ------------------
@@ -40,11 +51,11 @@ Checks run in part
    * - Equivalence of the detector's routed netlist
      - ``make eqcheck-routed-small`` proves the routed small-build netlist
        equal to its RTL in one job when both start from two cycles of reset
-       (580 s, 7.7 GB). From any power-up state, as the engine's and the
+       (590 s). From any power-up state, as the engine's and the
        estimator's routed netlists are proven, the same job gave no answer
-       after 1,597 s and 7.5 GB. The large build is not laid out, so only
-       its module-by-module check exists (``make eqcheck``, every module
-       proven on the RTL of release 1.0).
+       after 1,597 s and 7.5 GB on an earlier revision and was not run
+       again. The large build is not laid out, so only its module-by-module
+       check exists (``make eqcheck-large``, every module proven).
    * - Mutants
      - CI runs the 31 rows of ``dv/mutants/ci_rows.txt``: a control and a
        data row of each detector unit where the unit has both, and one row of
@@ -102,16 +113,13 @@ Weaknesses
    * - Item
      - Reason
    * - Setup margin before layout
-     - The large build meets 480 MHz before layout by 4.8 ps, on the squarer
-       of the level-1 expand stage 2. Synthesis trades spare time for area,
-       and the worst slack of one path moved by 50 to 100 ps between
-       revisions of unrelated logic, so a small change elsewhere can open a
-       negative slack again. The worst path of each other unit in the large
-       build has 12.4 ps (Babai), 14.9 ps (LLR finalizer) and 15.5 ps (merge
-       bank head register).
+     - Synthesis trades spare time for area, and the worst slack of one path
+       moved by 20 to 100 ps between revisions of unrelated logic, so the
+       large build's expand squarer (above) and its other tight paths can
+       open or close a negative slack with any change elsewhere.
    * - Hold before layout
      - With ideal clocks at the fast corner, hold misses by 1.5 ps on the
-       write data pins of the output buffer macro (300 endpoints large, 283
+       write data pins of the output buffer macro (297 endpoints large, 283
        small). Layout repairs them in the small build.
    * - Pruning loss margin
      - The first alpha set loses 0.07 dB against the 0.1 dB limit, measured

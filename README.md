@@ -212,11 +212,9 @@ and the test plans [doc/test_plan.rst](doc/test_plan.rst) and
 
 ### Detector
 
-The detector's synthesis and layout figures were measured on the RTL of
-release 1.0. Releases 1.1 and 1.2 change only the version constant of its ID
-register, a read guard in the RAM wrapper that folds away at the detector's
-power-of-two depths, and a spare-bit connection of the wrapper for widths
-that fill its macros exactly.
+The detector's synthesis, layout, equivalence and gate-level figures were
+measured on the current RTL, in which a closed slot is freed while the beats
+after a packet without its TLAST are still discarded.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -231,12 +229,12 @@ that fill its macros exactly.
 | Reduction in expansions, first alpha set | reported | 82.7 % | `make perf-prune` |
 | Line and branch coverage | at least 90 % | 98.7 % of lines, 97.7 % of branches, every cover point hit | `make coverage` |
 | Drawn one-line RTL faults caught | every one, at most two waived | 30 of 32 detector rows killed (the two expand rows included), 2 waived | `make mutants-full` |
-| Worst setup slack at 480 MHz, slow corner, ideal clocks, large build | no negative slack | +4.8 ps (met, no failing endpoint) | `make synth-large` |
-| Worst setup slack at 480 MHz, slow corner, ideal clocks, small build | no negative slack | +89.2 ps (met, no failing endpoint) | `make synth-small` |
-| Worst hold slack, fast corner, ideal clocks, before layout | reported | -1.5 ps on the output buffer macro's write pins (300 endpoints large, 283 small) | `make synth` |
+| Worst setup slack at 480 MHz, slow corner, ideal clocks, large build | no negative slack | -17.9 ps, 3 failing endpoints on one expand squarer (missed, see the known issues) | `make synth-large` |
+| Worst setup slack at 480 MHz, slow corner, ideal clocks, small build | no negative slack | +44.7 ps (met, no failing endpoint) | `make synth-small` |
+| Worst hold slack, fast corner, ideal clocks, before layout | reported | -1.5 ps on the output buffer macro's write pins (297 endpoints large, 283 small) | `make synth` |
 | Layout of the small build at 480 MHz | no negative setup or hold slack, no DRC violation | met after the clock tree and after routing (table below) | `make pnr` |
-| Equivalence of RTL and netlist | each routed netlist proven | small build: the routed netlist proven in one job from reset (580 s); large build, which is not laid out: every module's own netlist proven (below) | `make eqcheck-routed-small`, `make eqcheck` |
-| Gate-level test of the small-build netlist | passes from an unknown state | passed on the RTL of release 1.0, 14,828 beats over three seeds; not run for 1.2 | `make gls` |
+| Equivalence of RTL and netlist | each routed netlist proven | small build: the routed netlist proven in one job from reset (590 s); large build, which is not laid out: every module's own netlist proven (below) | `make eqcheck-routed-small`, `make eqcheck` |
+| Gate-level test of the small-build netlist | passes from an unknown state | passed, 14,828 beats over three seeds, 0 errors | `make gls` |
 
 Flip-flops by unit, from `make synth`:
 
@@ -252,29 +250,28 @@ Flip-flops by unit, from `make synth`:
 | total | 376,552 | 55,780 |
 
 Layout of the small build at 480 MHz with the output buffer macro
-(`make pnr-small`, part of `make pnr`, on the RTL of release 1.2):
+(`make pnr-small`, part of `make pnr`):
 
 | Figure | After clock tree synthesis | After routing |
 |---|---|---|
-| Worst setup slack, slow corner | +70.9 ps | +343.9 ps |
-| Worst hold slack, slow corner | +1.5 ps | +40.0 ps |
-| Worst setup slack, fast corner | +952.3 ps | +900.4 ps |
-| Worst hold slack, fast corner | +12.9 ps | +14.4 ps |
+| Worst setup slack, slow corner | +315.7 ps | +269.0 ps |
+| Worst hold slack, slow corner | +20.9 ps | +43.0 ps |
+| Worst setup slack, fast corner | +1,000.3 ps | +975.1 ps |
+| Worst hold slack, fast corner | +13.8 ps | +11.8 ps |
 | Router DRC violations, unrouted nets | | 0, 0 |
-| Die area, utilization | | 89,804 um², 47.5 % |
-| Standard cells, macros | | 282,014, 5 |
-| Total power, slow corner, vectorless | | 49.9 mW |
+| Die area, utilization | | 89,835 um², 47.6 % |
+| Standard cells, macros | | 284,315, 5 |
+| Total power, slow corner, vectorless | | 50.9 mW |
 
 The large build was laid out once with the same settings and stopped in
 global placement at a 9 GB memory bound (`make pnr-large`, see the known
 issues). `make eqcheck-routed-small` proves the routed small-build netlist
 equal to its RTL in one job, with the output buffer macros compared at their
-pins and both designs started from two cycles of reset (580 s, 7.7 GB). From
+pins and both designs started from two cycles of reset (590 s). From
 any power-up state, as the engine and the estimator are checked, the same
 job gave no answer after 1,597 s. `make eqcheck` synthesizes each module
 alone and proves it against its RTL: every point of the small build's 32
-modules (163 s) and of the large build's 52 modules (302 s) was proven on the
-RTL of release 1.0. The
+modules (103 s) and of the large build's 52 modules (258 s) was proven. The
 gate-level test starts the small-build netlist from an unknown state, checks
 every port through two resets, the second in mid-traffic, and matches the
 reference model beat for beat with random valid and ready, header faults,
