@@ -60,11 +60,14 @@ Checks run in part
      - CI runs the 31 rows of ``dv/mutants/ci_rows.txt``: a control and a
        data row of each detector unit where the unit has both, and one row of
        each engine and estimator unit and of expand, to keep CI within its
-       time on two cores. ``make mutants-full`` runs every row of the 63.
-       Top-level rows run against reduced small-build test lists
-       (``dv/mutants/top_tests.list``, ``dv/mutants/qrd_top_tests.list`` and
-       ``dv/mutants/dmrs_top_tests.list``), so a fault that only the large
-       build or another test shows is not caught there. Two detector rows are
+       time on two cores. ``make mutants-full`` runs every row of the 72,
+       and has not run as a whole target on the current table (the rows
+       were run one by one, as the README says). Top-level rows run against
+       reduced test lists (``dv/mutants/top_tests.list``,
+       ``dv/mutants/qrd_top_tests.list`` and ``dv/mutants/dmrs_top_tests.list``),
+       mostly of the small build, so a fault that only the large build or
+       another test shows is not caught there. M07, on a line that only the
+       large build compiles, runs against a large-build line of the list. Two detector rows are
        waived (``dv/mutants/waivers.tsv``) because their lines cannot reach a
        port, and no equivalence proof has been run for them. Six rows are
        proved equivalent (``dv/mutants/equivalent.tsv``): M51, M61 and M69

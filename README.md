@@ -188,7 +188,7 @@ recompiles only the files that its change touches.
 | Run | Result | Date |
 |---|---|---|
 | `make formal-full`, the proofs of `make full` beyond CI | passed for the detector and the engine, the merge order to depth 20 in 120 s; the estimator's proofs passed one by one at the depths of their files, and the whole target has not run since they were added | 2026-12-21 |
-| `make mutants-full`, every row of the table | not run in full since the estimator's rows were added; the 16 estimator rows were run one by one (14 killed, M69 and M81 proved equivalent), M58 and M65 were proved equivalent, the other 15 engine rows were last run in full for release 1.1 (13 killed, 2 proved) and the 30 detector rows for release 1.0 (28 killed, 2 waived) | 2026-12-21 |
+| `make mutants-full`, every row of the table | not run in full since the estimator's rows were added; the 16 estimator rows were run one by one (14 killed, M69 and M81 proved equivalent), M58 and M65 were proved equivalent, the other 15 engine rows were last run in full for release 1.1 (13 killed, 2 proved); of the 41 detector rows, the nine that had been retired while their lines still stood and the six on the context loader and ring were run on the current RTL (15 killed, M07 by a large-build line), and the other 26 were last run for release 1.0 (24 killed, 2 waived) | 2026-12-21 |
 | `.ci/run` on 2 cores (`taskset -c 0,1`, empty HOME, a clean clone) | passed in 51.7 minutes (3,099 s), with the estimator, engine and detector checks of release 1.2; layout runs were busy on the other cores during its first quarter | 2026-12-21 |
 | `.ci/run` on 8 cores, empty HOME, a clean clone | passed in 16.3 minutes (977 s) for release 1.1, with no other run on the machine; not run for 1.2 | 2026-12-21 |
 
@@ -228,7 +228,7 @@ after a packet without its TLAST are still discarded.
 | BER loss of the first alpha set at 1e-3 | at most 0.1 dB | 0.07 dB, no fallback | `make perf-prune` |
 | Reduction in expansions, first alpha set | reported | 82.7 % | `make perf-prune` |
 | Line and branch coverage | at least 90 % | 98.7 % of lines, 97.7 % of branches, every cover point hit | `make coverage` |
-| Drawn one-line RTL faults caught | every one, at most two waived | 30 of 32 detector rows killed (the two expand rows included), 2 waived | `make mutants-full` |
+| Drawn one-line RTL faults caught | every one, at most two waived | 39 of 41 detector rows killed, 2 waived (M20, M26) | `make mutants-full` (rows run one by one, see below) |
 | Worst setup slack at 480 MHz, slow corner, ideal clocks, large build | no negative slack | -17.9 ps, 3 failing endpoints on one expand squarer (missed, see the known issues) | `make synth-large` |
 | Worst setup slack at 480 MHz, slow corner, ideal clocks, small build | no negative slack | +44.7 ps (met, no failing endpoint) | `make synth-small` |
 | Worst hold slack, fast corner, ideal clocks, before layout | reported | -1.5 ps on the output buffer macro's write pins (297 endpoints large, 283 small) | `make synth` |
