@@ -54,7 +54,7 @@ need = for program in $(1); do \
 	  command -v $$program > /dev/null || { echo "error: $$program is not on PATH" >&2; exit 1; }; \
 	done
 
-.PHONY: ci full ci-files lint elab test test-files qrd-test clean $(LINT_TARGETS) $(ELAB_TARGETS)
+.PHONY: ci full ci-files lint elab test test-files qrd-test detector-test chain-models clean $(LINT_TARGETS) $(ELAB_TARGETS)
 .PHONY: $(QRD_LINT_TARGETS) $(QRD_ELAB_TARGETS) $(DMRS_LINT_TARGETS) $(DMRS_ELAB_TARGETS) dmrs-test dmrs-chain-full
 
 # CI runs a fixed part of the mutant table and the merge order proof to a
@@ -124,8 +124,10 @@ $(DMRS_ELAB_TARGETS): elab-dmrs-%: rtl/nks_dmrs_%.f
 	fi
 
 # tests
+# The chain models need only sources, so they are built beside the detector's tests, whose model
+# builds and test runs leave a core idle for minutes on a two-core machine.
 test: test-files
-	$(MAKE) -f $(DV_MAKEFILE) test BUILD=$(BUILD)
+	$(MAKE) -j 2 --output-sync=recurse detector-test chain-models BUILD=$(BUILD)
 	$(MAKE) -j $(CORES) merge-test BUILD=$(BUILD)
 	$(MAKE) qrd-test BUILD=$(BUILD)
 	$(MAKE) dmrs-test BUILD=$(BUILD)
@@ -149,6 +151,13 @@ qrd-test: test-files
 	$(MAKE) -f dv/qrd/step/step.mk qrd-step-test BUILD=$(BUILD)
 	$(MAKE) -f dv/qrd/qrd.mk qrd-test BUILD=$(BUILD)
 	$(MAKE) -f dv/chain/chain.mk chain-test BUILD=$(BUILD)
+
+detector-test: test-files
+	$(MAKE) -f $(DV_MAKEFILE) test BUILD=$(BUILD)
+
+chain-models: test-files
+	$(MAKE) -f dv/chain/chain.mk chain-build BUILD=$(BUILD)
+	$(MAKE) -f dv/dmrs/chain/chain.mk $(BUILD)/dmrs-chain/verilator-small/Vnks_dmrs_chain_tb BUILD=$(BUILD)
 
 test-files:
 	@for file in $(DV_MAKEFILE) $(MERGE_MAKEFILE) $(QRD_MAKEFILES) $(DMRS_MAKEFILES); do \
