@@ -27,6 +27,18 @@ Missed targets
        clock tree, no DRC and no power figure exist. The large build is
        synthesized and timed (``make synth-large``), and the small build is
        laid out.
+   * - CI time (``.ci/run``)
+     - about half an hour once every unit runs at the top level
+     - 51.4 minutes on two cores
+     - Measured on a clean clone with an empty HOME and ``taskset -c 0,1``
+       on the eight-core machine, with nothing else running. The three
+       blocks' suites under two simulators take most of it: the detector's
+       large build alone is compiled twice under Verilator, for its own
+       tests and for the chain, about 10 minutes each, and the 31 mutant
+       rows take about 14 minutes. Building the chain models beside the
+       detector's tests brought the run from 66.3 minutes to 51.4. No check
+       was taken out of CI. The eight-core time of the current CI was not
+       measured, and its last figure is of release 1.1 (16.3 minutes).
    * - 480 MHz before layout, large build (``make synth-large``)
      - no negative setup slack at the slow corner
      - -17.9 ps, 3 failing endpoints
@@ -339,9 +351,6 @@ model runs, the reviews or reasoning.
        now widens each entry part into a signed variable before the square,
        and every chain line passes. The cause in the tool was not found, so
        other cast part-selects could meet it in a large model.
-   * - CI time
-     - ``.ci/run`` took 51.7 minutes on two cores against the 60-minute
-       budget, about 8 minutes of margin.
    * - Unit testbenches
      - Only the sequence unit (with the job unit ahead of it) has a
        testbench of its own. Despread, noise, smoothing and the output unit

@@ -189,7 +189,7 @@ recompiles only the files that its change touches.
 |---|---|---|
 | `make formal-full`, the proofs of `make full` beyond CI | passed for the detector and the engine, the merge order to depth 20 in 120 s; the estimator's proofs passed one by one at the depths of their files, and the whole target has not run since they were added | 2026-12-21 |
 | `make mutants-full`, every row of the table | not run in full since the estimator's rows were added; the 16 estimator rows were run one by one (14 killed, M69 and M81 proved equivalent), M58 and M65 were proved equivalent, the other 15 engine rows were last run in full for release 1.1 (13 killed, 2 proved); of the 41 detector rows, the nine that had been retired while their lines still stood and the six on the context loader and ring were run on the current RTL (15 killed, M07 by a large-build line), and the other 26 were last run for release 1.0 (24 killed, 2 waived) | 2026-12-21 |
-| `.ci/run` on 2 cores (`taskset -c 0,1`, empty HOME, a clean clone) | passed in 51.7 minutes (3,099 s), with the estimator, engine and detector checks of release 1.2; layout runs were busy on the other cores during its first quarter | 2026-12-21 |
+| `.ci/run` on 2 cores (`taskset -c 0,1`, empty HOME, a clean clone) | passed in 51.4 minutes (3,085 s), nothing else running; the requirement aims at half an hour (see the known issues) | 2026-12-21 |
 | `.ci/run` on 8 cores, empty HOME, a clean clone | passed in 16.3 minutes (977 s) for release 1.1, with no other run on the machine; not run for 1.2 | 2026-12-21 |
 
 `make synth` synthesizes both builds of each block (detector, engine and
