@@ -575,7 +575,7 @@ module nks_qrd_form
 
   record_held_while_running :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
-    running_q |-> $stable(rec_i));
+    checks_on_q && running_q |-> $stable(rec_i));
 
   first_beat_at_fixed_latency :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)

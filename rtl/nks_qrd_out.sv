@@ -445,15 +445,15 @@ module nks_qrd_out
 
   ctx_credit_after_beat :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
-    ctx_credit_o == $past(ctx_beat));
+    checks_on_q |-> ctx_credit_o == $past(ctx_beat));
 
   vec_credit_after_beat :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
-    vec_credit_o == $past(vec_beat));
+    checks_on_q |-> vec_credit_o == $past(vec_beat));
 
   ord_credit_after_beat :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
-    ord_credit_o == $past(ord_beat));
+    checks_on_q |-> ord_credit_o == $past(ord_beat));
 
 `endif
 
