@@ -4,6 +4,9 @@
 SIM_VERILATE ?= poppy verilate
 SIM_RUN ?= poppy sim
 
+# a SystemVerilog testbench run event-driven: top, work folder, seed, then files and plusargs
+sim_tb_run = $(SIM_RUN) --timescale 1ns/1ps --top $(1) --cache $(2) --seed $(3) $(4)
+
 # elaboration check
 # The chip rules refuse latches, combinational loops, undriven and multiply
 # driven nets in logic that reaches an output. --portable extends the loop and
