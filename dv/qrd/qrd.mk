@@ -71,8 +71,9 @@ qrd_need_tools = for program in $(1); do \
 
 .PHONY: qrd-test qrd-test-verilator qrd-test-simulator qrd-dv-build
 .PHONY: $(addprefix qrd-test-verilator-,$(QRD_BUILDS)) $(addprefix qrd-test-simulator-,$(QRD_BUILDS))
+.PHONY: $(addprefix qrd-reset-event-,$(QRD_BUILDS))
 
-qrd-test: qrd-test-verilator qrd-test-simulator
+qrd-test: qrd-test-verilator qrd-test-simulator qrd-reset-event-large qrd-reset-event-small
 
 qrd-test-verilator: $(addprefix qrd-test-verilator-,$(QRD_BUILDS))
 
@@ -110,3 +111,34 @@ $(addprefix qrd-test-simulator-,$(QRD_BUILDS)): qrd-test-simulator-%: $(QRD_DV_B
   $(QRD_CASES_DIR)/stamp $(QRD_TESTS)
 	TEST_JOBS=$(QRD_TEST_JOBS) dv/tests/run_tests.sh $< $* simulator $(QRD_TESTS) $(QRD_CASES_DIR) \
 	  $(QRD_DV_BUILD)/logs/simulator-$* $(QRD_TIMEOUT)
+
+# stopped-clock resets in the event-driven simulator, with the RTL's assertions and the bound properties
+QRD_RESET_BUILD := $(BUILD)/qrd-reset
+QRD_RESET_SEED ?= 1
+QRD_RESET_CONTEXTS ?= 3
+QRD_RESET_TB := dv/qrd/reset/nks_qrd_reset_tb.sv
+QRD_RESET_SOURCES := dv/qrd/reset/qrd_reset_vectors.cpp dv/qrd/tb/stimulus.cpp dv/qrd/model/nks_qrd_model.cpp
+QRD_RESET_HEADERS := dv/qrd/tb/stimulus.h dv/qrd/model/nks_qrd_model.h
+
+# the testbench reads exactly four phases
+QRD_RESET_PHASES := 4
+
+$(QRD_RESET_BUILD)/%/qrd_reset_vectors: $(QRD_RESET_SOURCES) $(QRD_RESET_HEADERS)
+	@$(call qrd_need_tools,g++)
+	@mkdir -p $(@D)
+	g++ $(QRD_CXXFLAGS) -O1 -Wall $(QRD_DEFINES_$*) -Idv/qrd/model -Idv/qrd/tb $(QRD_RESET_SOURCES) -o $@
+
+$(addprefix qrd-reset-event-,$(QRD_BUILDS)): qrd-reset-event-%: $(QRD_RESET_BUILD)/%/qrd_reset_vectors $(QRD_RESET_TB) \
+  $(QRD_PROPERTY_BINDS) $$(QRD_FILELIST_$$*) $$(call QRD_RTL,$$*)
+	@$(call qrd_need_tools,$(firstword $(SIM_RUN)))
+	@[ -n "$(strip $(QRD_PROPERTY_BINDS))" ] || { echo "error: no bind file for the engine's properties" >&2; exit 1; }
+	@rm -rf $(QRD_RESET_BUILD)/$*/stimulus
+	@mkdir -p $(QRD_RESET_BUILD)/$*/stimulus
+	$< $(QRD_RESET_BUILD)/$*/stimulus $(QRD_RESET_SEED) $(QRD_RESET_PHASES) $(QRD_RESET_CONTEXTS)
+	$(call sim_tb_run,nks_qrd_reset_tb,$(QRD_RESET_BUILD)/$*/cache,$(QRD_RESET_SEED),$(QRD_FILELIST_$*),\
+	  $(QRD_PROPERTY_BINDS) $(QRD_RESET_TB) +vectors=$(QRD_RESET_BUILD)/$*/stimulus) > $(QRD_RESET_BUILD)/$*/run.log 2>&1 \
+	  || { tail -n 60 $(QRD_RESET_BUILD)/$*/run.log; echo "error: the $* build failed the reset event test" >&2; exit 1; }
+	@grep -Eq '^reset event test: 5 resets, [0-9]+ beats checked, [0-9]+ checks, 0 errors$$' $(QRD_RESET_BUILD)/$*/run.log \
+	  || { tail -n 60 $(QRD_RESET_BUILD)/$*/run.log; echo "error: the $* build's reset event log has no passing summary" >&2; \
+	  exit 1; }
+	@grep -E '^(power-up|reset after|phase|reset event test)' $(QRD_RESET_BUILD)/$*/run.log
