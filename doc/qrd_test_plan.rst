@@ -105,6 +105,16 @@ Features
        ``clk`` is low, then an APB access set up at E0 and checked traffic
      - reset_stopped_clock
      - none
+   * - Reset held with the clock stopped, from time zero, after about twenty
+       idle edges and after an output transfer at the last edge before it (the
+       last beat of a context packet, a vector beat or an order beat), run in
+       the event-driven simulator with the RTL's assertions and the bound
+       properties. ``pready`` is low at E0 and high after it, a read set up at
+       E0 returns its reset value, and the traffic after each reset is
+       compared with the model
+     - ``dv/qrd/reset/nks_qrd_reset_tb.sv`` (``qrd-reset-event-large``,
+       ``qrd-reset-event-small``)
+     - none
    * - Enable cleared under traffic
      - traffic and reset_traffic with ``+enable_toggles``
      - none
