@@ -135,7 +135,7 @@ $(addprefix qrd-reset-event-,$(QRD_BUILDS)): qrd-reset-event-%: $(QRD_RESET_BUIL
 	@rm -rf $(QRD_RESET_BUILD)/$*/stimulus
 	@mkdir -p $(QRD_RESET_BUILD)/$*/stimulus
 	$< $(QRD_RESET_BUILD)/$*/stimulus $(QRD_RESET_SEED) $(QRD_RESET_PHASES) $(QRD_RESET_CONTEXTS)
-	$(call sim_tb_run,nks_qrd_reset_tb,$(QRD_RESET_BUILD)/$*/cache,$(QRD_RESET_SEED),$(QRD_FILELIST_$*),\
+	$(call sim_tb_run,nks_qrd_reset_tb,$(QRD_RESET_BUILD)/$*/cache,$(QRD_RESET_SEED),-f $(QRD_FILELIST_$*) \
 	  $(QRD_PROPERTY_BINDS) $(QRD_RESET_TB) +vectors=$(QRD_RESET_BUILD)/$*/stimulus) > $(QRD_RESET_BUILD)/$*/run.log 2>&1 \
 	  || { tail -n 60 $(QRD_RESET_BUILD)/$*/run.log; echo "error: the $* build failed the reset event test" >&2; exit 1; }
 	@grep -Eq '^reset event test: 5 resets, [0-9]+ beats checked, [0-9]+ checks, 0 errors$$' $(QRD_RESET_BUILD)/$*/run.log \
