@@ -300,6 +300,19 @@ void throughput(Bench* bench, const Options& options) {
   std::printf("throughput: %.3f cycles per vector over %d vectors%s\n", interval, last - first,
               bench->traffic.serial_host ? " with a serializing host"
                                          : ahead ? " with contexts sent ahead" : " with random context pauses");
+  if (bench->traffic.serial_host && !spec.random_vector_count) {
+    // each context from its first vector to the next context's first, past the start-up
+    int per = spec.vectors_per_context;
+    long shortest = 0;
+    long longest = 0;
+    for (int context = 2; (context + 1) * per <= last; context++) {
+      long period = cycles[(context + 1) * per] - cycles[context * per];
+      shortest = context == 2 ? period : std::min(shortest, period);
+      longest = std::max(longest, period);
+    }
+    std::printf("throughput: %ld to %ld cycles for each context of %d vectors from the third on\n", shortest,
+                longest, per);
+  }
   if (ahead) {
     bench->check(span <= 4L * (last - first) + 8,
                  "admission slower than one vector every four cycles (" + std::to_string(interval) + ")");
