@@ -35,10 +35,9 @@ Missed targets
        blocks' suites under two simulators take most of it: the detector's
        large build alone is compiled twice under Verilator, for its own
        tests and for the chain, about 10 minutes each, and the 31 mutant
-       rows take about 14 minutes. Building the chain models beside the
-       detector's tests brought the run from 66.3 minutes to 51.4. No check
-       was taken out of CI. The eight-core time of the current CI was not
-       measured, and its last figure is of release 1.1 (16.3 minutes).
+       rows take about 14 minutes. No check is left out of CI. The
+       eight-core time of the current CI was not measured, and its last
+       figure is of release 1.1 (16.3 minutes).
    * - 480 MHz before layout, large build (``make synth-large``)
      - no negative setup slack at the slow corner
      - -17.9 ps, 3 failing endpoints
