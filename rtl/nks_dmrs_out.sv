@@ -612,18 +612,20 @@ module nks_dmrs_out
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     32'(chan_ready_q) <= CHAN_DEPTH);
 
+  // the flag is sampled in the body as well, because an event-driven simulator
+  // does not disable the attempt at the first edge after reset
   report_only_at_job_last :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) job_written_o |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) checks_on_q && job_written_o |-> $past(
       close_valid && close.job_last
   ));
 
   chan_credit_after_last :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) chan_credit_o == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) checks_on_q |-> chan_credit_o == $past(
       chan_beat && chan_tlast_o
   ));
 
   report_credit_after_last :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) report_credit_o == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) checks_on_q |-> report_credit_o == $past(
       rep_beat && rep_last
   ));
 

@@ -206,8 +206,12 @@ module nks_dmrs_regs
   quiet_in_reset :
   assert property (@(posedge clk) !rst_n |-> !pready);
 
+  // the flag is sampled in the body as well, because an event-driven simulator
+  // does not disable the attempt at the first edge after reset
   ready_after_first_edge :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) $past(rst_n) |-> pready);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) checks_on_q && $past(
+      rst_n
+  ) |-> pready);
 
   error_only_in_access :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) pslverr |-> psel && penable);
