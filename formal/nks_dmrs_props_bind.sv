@@ -489,9 +489,12 @@ module nks_dmrs_out_props
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
     32'(chan_ready) <= CHAN_DEPTH && 32'(rep_ready) <= REPORT_DEPTH);
 
+  // the flag is sampled in the body as well, because an event-driven simulator
+  // does not disable the attempt at the first edge after reset
   out_credit_after_last :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
-    chan_credit_o == $past(chan_taken && chan_tlast_o) && report_credit_o == $past(rep_taken && rep_tlast_o));
+    checks_on_q |-> chan_credit_o == $past(chan_taken && chan_tlast_o)
+        && report_credit_o == $past(rep_taken && rep_tlast_o));
 
   // progress
   out_formed_beat_shown :
