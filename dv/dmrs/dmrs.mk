@@ -68,8 +68,9 @@ dmrs_need_tools = for program in $(1); do \
 .PHONY: dmrs-test dmrs-test-verilator dmrs-test-simulator dmrs-dv-build dmrs-loopback
 .PHONY: $(addprefix dmrs-test-verilator-,$(DMRS_BUILDS)) $(addprefix dmrs-test-simulator-,$(DMRS_BUILDS))
 .PHONY: $(addprefix dmrs-loopback-,$(DMRS_BUILDS))
+.PHONY: $(addprefix dmrs-reset-event-,$(DMRS_BUILDS))
 
-dmrs-test: dmrs-test-verilator dmrs-test-simulator
+dmrs-test: dmrs-test-verilator dmrs-test-simulator $(addprefix dmrs-reset-event-,$(DMRS_BUILDS))
 
 dmrs-test-verilator: $(addprefix dmrs-test-verilator-,$(DMRS_BUILDS))
 
@@ -120,3 +121,34 @@ $(addprefix dmrs-loopback-,$(DMRS_BUILDS)): dmrs-loopback-%: $(DMRS_DV_BUILD)/lo
 	grep -Ev '^[a-z]+ +[a-z]*x|[[:space:]](rate|latency)[[:space:]]' $(DMRS_TESTS) > $(DMRS_DV_BUILD)/loopback-$*/tests.list
 	TEST_JOBS=$(DMRS_TEST_JOBS) dv/tests/run_tests.sh $< $* verilator $(DMRS_DV_BUILD)/loopback-$*/tests.list \
 	  $(DMRS_DV_BUILD) $(DMRS_DV_BUILD)/logs/loopback-$* $(DMRS_TIMEOUT)
+
+# Event-driven reset test, with the RTL's assertions and the bound properties. The stimulus and the
+# expected beats are phase 2 of the gate-level test's vectors, eight jobs with no fault.
+DMRS_RESET_BUILD := $(BUILD)/dmrs-reset
+DMRS_RESET_TB := dv/dmrs/reset/nks_dmrs_reset_tb.sv
+DMRS_RESET_BIND := formal/nks_dmrs_props_bind.sv
+DMRS_RESET_SEED ?= 1
+DMRS_RESET_VECTOR_SEED ?= 5
+DMRS_RESET_JOBS := 8
+DMRS_RESET_SOURCES := dv/dmrs/gls/dmrs_gls_vectors.cpp dv/dmrs/tb/stimulus.cpp $(DMRS_MODEL_SOURCES)
+DMRS_RESET_SUMMARY := '^nks_dmrs reset test: 4 resets, [1-9][0-9]* channel and [1-9][0-9]* report beats checked, [0-9]+ checks, 0 errors$$'
+
+$(DMRS_RESET_BUILD)/%/dmrs_vectors: $(DMRS_RESET_SOURCES) dv/dmrs/tb/stimulus.h dv/dmrs/model/nks_dmrs_model.h
+	@$(call dmrs_need_tools,$(CXX))
+	@mkdir -p $(@D)
+	$(CXX) $(DMRS_CXXFLAGS) -O1 $(DMRS_DEFINES_$*) -Idv/dmrs/model -Idv/dmrs/tb $(DMRS_RESET_SOURCES) -o $@
+
+$(addprefix dmrs-reset-event-,$(DMRS_BUILDS)): dmrs-reset-event-%: $(DMRS_RESET_BUILD)/%/dmrs_vectors $(DMRS_RESET_TB) \
+  $(DMRS_RESET_BIND) $$(DMRS_FILELIST_$$*) $$(call DMRS_RTL,$$*)
+	@$(call dmrs_need_tools,$(firstword $(SIM_RUN)))
+	@rm -rf $(DMRS_RESET_BUILD)/$*/vectors
+	@mkdir -p $(DMRS_RESET_BUILD)/$*/vectors
+	$< $(DMRS_RESET_BUILD)/$*/vectors $(DMRS_RESET_VECTOR_SEED) $(DMRS_RESET_JOBS) > $(DMRS_RESET_BUILD)/$*/vectors.log \
+	  || { cat $(DMRS_RESET_BUILD)/$*/vectors.log; echo "error: no vectors for the $* build" >&2; exit 1; }
+	$(call sim_tb_run,nks_dmrs_reset_tb,$(DMRS_RESET_BUILD)/$*/cache,$(DMRS_RESET_SEED),\
+	  -f $(DMRS_FILELIST_$*) $(DMRS_RESET_BIND) $(DMRS_RESET_TB) +vectors=$(DMRS_RESET_BUILD)/$*/vectors/phase2) \
+	  > $(DMRS_RESET_BUILD)/$*/reset.log 2>&1 \
+	  || { tail -n 40 $(DMRS_RESET_BUILD)/$*/reset.log; echo "error: the $* build failed the reset test" >&2; exit 1; }
+	@grep -qE $(DMRS_RESET_SUMMARY) $(DMRS_RESET_BUILD)/$*/reset.log \
+	  || { tail -n 40 $(DMRS_RESET_BUILD)/$*/reset.log; echo "error: the $* build gave no passing summary" >&2; exit 1; }
+	@grep -E '^(nks_dmrs reset test|.*: E0 at)' $(DMRS_RESET_BUILD)/$*/reset.log
