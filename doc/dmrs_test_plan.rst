@@ -57,6 +57,19 @@ Tests
        outputs have drained and with beats in flight. Each is followed by an
        APB access set up at E0, the counters read as zero and traffic that
        must match a fresh model
+   * - reset_event
+     - ``dv/dmrs/reset/nks_dmrs_reset_tb.sv``, a SystemVerilog testbench run
+       event-driven by the simulator on each build
+       (``dmrs-reset-event-large`` and ``dmrs-reset-event-small``), with the
+       RTL's assertions and the bound properties on. Four resets are held
+       with the clock stopped low, at power-up, after twenty idle edges, and
+       twice in traffic, where the last edge before the reset takes the last
+       beat of a channel packet or of a report. The outputs must be low in reset, ``pready``
+       low at E0 and high at every later edge, an ID read set up at E0 must
+       return the reset value and no stream beat may be taken at E0. After
+       each reset in traffic, every channel and report beat of eight good
+       jobs must match the model. A failed assertion, or traffic that has not
+       drained within 50 edges per sample beat plus 2,000, fails the run
    * - rate
      - jobs sent ahead with every valid and ready high, 1-, 2- and 60-block
        jobs and a mix, single and double symbol; packets exactly 24 cycles
