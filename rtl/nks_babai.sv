@@ -605,6 +605,7 @@ module nks_babai
   endclocking
 
   // checks start at the first edge after reset, since the clock may stand still through it
+  // look-back properties sample the flag in the body too, as disable iff sees it set at that edge
   logic checks_on_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -624,7 +625,7 @@ module nks_babai
   a_root_after :
   assert property (adm_i.valid |=> root_o.valid && root_tok_o.valid);
   a_root_only :
-  assert property (root_o.valid |-> $past(adm_i.valid));
+  assert property (checks_on_q && root_o.valid |-> $past(adm_i.valid));
 
   logic [LAT_BABAI-1:0] seen_q;
   logic [VID_W-1:0] seen_vid_q[LAT_BABAI];

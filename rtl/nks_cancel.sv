@@ -306,6 +306,7 @@ module nks_cancel
   endclocking
 
   // checks start at the first edge after reset, since the clock may stand still through it
+  // look-back properties sample the flag in the body too, as disable iff sees it set at that edge
   logic checks_on_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -356,19 +357,21 @@ module nks_cancel
   a_ann_ahead :
   assert property (ann_i.valid |=> tok_i.valid);
   a_ann_behind :
-  assert property (tok_i.valid |-> $past(ann_i.valid));
+  assert property (checks_on_q && tok_i.valid |-> $past(ann_i.valid));
   a_ann_fields :
-  assert property (tok_i.valid |-> {tok_i.vid, tok_i.slot} == $past({ann_i.vid, ann_i.slot}));
+  assert property (checks_on_q && tok_i.valid |->
+      {tok_i.vid, tok_i.slot} == $past({ann_i.vid, ann_i.slot}));
   a_out_ann_ahead :
   assert property (ann_o.valid |=> tok_o.valid);
   a_out_ann_behind :
-  assert property (tok_o.valid |-> $past(ann_o.valid));
+  assert property (checks_on_q && tok_o.valid |-> $past(ann_o.valid));
   a_out_ann_fields :
-  assert property (tok_o.valid |-> {tok_o.vid, tok_o.slot} == $past({ann_o.vid, ann_o.slot}));
+  assert property (checks_on_q && tok_o.valid |->
+      {tok_o.vid, tok_o.slot} == $past({ann_o.vid, ann_o.slot}));
 
   // latched slice held over the burst and equal to the slot's table
   a_slice_stable :
-  assert property (in_next |-> $stable(terms_q));
+  assert property (checks_on_q && in_next |-> $stable(terms_q));
   a_slice_matches :
   assert property (node_i.valid && !burst_err |-> terms_q == terms_tok);
 
@@ -378,9 +381,9 @@ module nks_cancel
   a_first_rank :
   assert property (node_i.valid && node_i.first |-> node_i.rank == '0);
   a_slot_follows :
-  assert property (in_next |-> $past(node_i.valid));
+  assert property (checks_on_q && in_next |-> $past(node_i.valid));
   a_slot_rank :
-  assert property (in_next |-> in_rank_prev == $past(node_i.rank));
+  assert property (checks_on_q && in_next |-> in_rank_prev == $past(node_i.rank));
 
   // symbol in range, zero on a pass-through row, and its one-hot copies
   a_sym_range :
@@ -393,9 +396,9 @@ module nks_cancel
   a_out_tok_first :
   assert property (tok_o.valid == (node_o.valid && node_o.first));
   a_out_follows :
-  assert property (out_next |-> $past(node_o.valid));
+  assert property (checks_on_q && out_next |-> $past(node_o.valid));
   a_out_rank :
-  assert property (out_next |-> out_rank_prev == $past(node_o.rank));
+  assert property (checks_on_q && out_next |-> out_rank_prev == $past(node_o.rank));
 `endif
 
 endmodule

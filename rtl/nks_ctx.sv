@@ -194,6 +194,7 @@ module nks_ctx
 `ifndef SYNTHESIS
 
   // checks start at the first edge after reset, since the clock may stand still through it
+  // look-back properties sample the flag in the body too, as disable iff sees it set at that edge
   logic checks_on_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -214,7 +215,7 @@ module nks_ctx
 
   admission_of_loaded_slot :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
-    adm_o.valid && adm_o.bound |-> slot_ready_q[adm_o.slot]);
+    checks_on_q && adm_o.valid && adm_o.bound |-> slot_ready_q[adm_o.slot]);
 
   vector_waits_for_live_slot :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) live == '0 |-> !vec_tready);

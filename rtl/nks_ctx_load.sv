@@ -611,6 +611,7 @@ module nks_ctx_load
 `ifndef SYNTHESIS
 
   // checks start at the first edge after reset, since the clock may stand still through it
+  // look-back properties sample the flag in the body too, as disable iff sees it set at that edge
   logic checks_on_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -678,7 +679,7 @@ module nks_ctx_load
 
     slot_stable_after_loading :
     assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
-      !writable_q[s] |-> slot_q[s] == slot_last_q[s]);
+      checks_on_q && !writable_q[s] |-> slot_q[s] == slot_last_q[s]);
   end
 
   // raised diagonal and exact multiples
@@ -708,7 +709,7 @@ module nks_ctx_load
 
     step_matches_diagonal :
     assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
-      d2_valid_q[u] |-> step_exact);
+      checks_on_q && d2_valid_q[u] |-> step_exact);
   end
 
 `endif

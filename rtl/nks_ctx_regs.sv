@@ -166,6 +166,7 @@ module nks_ctx_regs
   end
 
   // checks start at the first edge after reset, since the clock may stand still through it
+  // look-back properties sample the flag in the body too, as disable iff sees it set at that edge
   logic checks_on_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -177,7 +178,8 @@ module nks_ctx_regs
   assert property (@(posedge clk) !rst_n |-> !pready);
 
   ready_after_first_edge :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) $past(rst_n) |-> pready);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+    checks_on_q && $past(rst_n) |-> pready);
 
   error_only_in_access :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) pslverr |-> psel && penable);

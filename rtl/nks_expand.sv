@@ -456,6 +456,7 @@ module nks_expand
   endclocking
 
   // checks start at the first edge after reset, since the clock may stand still through it
+  // look-back properties sample the flag in the body too, as disable iff sees it set at that edge
   logic checks_on_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -574,9 +575,9 @@ module nks_expand
   a_first_rank :
   assert property (node_i.valid && node_i.first |-> node_i.rank == '0);
   a_slot_follows :
-  assert property (in_next |-> $past(node_i.valid));
+  assert property (checks_on_q && in_next |-> $past(node_i.valid));
   a_slot_rank :
-  assert property (in_next |-> in_rank_prev == $past(node_i.rank));
+  assert property (checks_on_q && in_next |-> in_rank_prev == $past(node_i.rank));
 
   // slice of the burst's own slot
   always_comb begin
@@ -615,13 +616,14 @@ module nks_expand
   a_ann_ahead :
   assert property (ann_i.valid |=> tok_i.valid);
   a_ann_behind :
-  assert property (tok_i.valid |-> $past(ann_i.valid));
+  assert property (checks_on_q && tok_i.valid |-> $past(ann_i.valid));
   a_ann_fields :
-  assert property (tok_i.valid |-> {tok_i.vid, tok_i.slot} == $past({ann_i.vid, ann_i.slot}));
+  assert property (checks_on_q && tok_i.valid |->
+      {tok_i.vid, tok_i.slot} == $past({ann_i.vid, ann_i.slot}));
 
   // latched slice held over the burst and equal to the slot's table
   a_slice_stable :
-  assert property (in_next |-> $stable(grid_q));
+  assert property (checks_on_q && in_next |-> $stable(grid_q));
   a_slice_matches :
   assert property (node_i.valid && !burst_err |-> grid_q == grid_tok);
 
@@ -642,9 +644,9 @@ module nks_expand
   a_out_tok_first :
   assert property (tok_o.valid == (kids_o.node.valid && kids_o.node.first));
   a_out_follows :
-  assert property (out_next |-> $past(kids_o.node.valid));
+  assert property (checks_on_q && out_next |-> $past(kids_o.node.valid));
   a_out_rank :
-  assert property (out_next |-> out_rank_prev == $past(kids_o.node.rank));
+  assert property (checks_on_q && out_next |-> out_rank_prev == $past(kids_o.node.rank));
 
   // symbols in range
   a_lo_sym :

@@ -155,6 +155,7 @@ module nks_llr_capture
 `ifndef SYNTHESIS
 
   // checks start at the first edge after reset, since the clock may stand still through it
+  // look-back properties sample the flag in the body too, as disable iff sees it set at that edge
   logic checks_on_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -191,12 +192,13 @@ module nks_llr_capture
 
   announcement_behind :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
-    tok_i.valid |-> ann_last.valid && tok_i.vid == ann_last.vid && tok_i.slot == ann_last.slot);
+    checks_on_q && tok_i.valid |-> ann_last.valid && tok_i.vid == ann_last.vid
+        && tok_i.slot == ann_last.slot);
 
   // latched fields held over the burst and equal to the slot's own
   slot_fields_stable :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
-    in_burst |-> $stable(slot_q));
+    checks_on_q && in_burst |-> $stable(slot_q));
 
   slot_fields_match :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)

@@ -149,6 +149,7 @@ module nks_merge #(
 
 `ifndef SYNTHESIS
   // checks start at the first edge after reset, since the clock may stand still through it
+  // look-back properties sample the flag in the body too, as disable iff sees it set at that edge
   logic checks_on_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -172,7 +173,7 @@ module nks_merge #(
 
   a_empty_stays :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
-    node_o.valid && !node_o.first && !$past(node_o.live) |-> !node_o.live)
+    checks_on_q && node_o.valid && !node_o.first && !$past(node_o.live) |-> !node_o.live)
   else $error("survivor after an empty slot");
 
   a_ann_ahead :
@@ -185,12 +186,13 @@ module nks_merge #(
 
   a_ann_behind :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
-    tok_o.valid |-> ann_last.valid && tok_o.vid == ann_last.vid && tok_o.slot == ann_last.slot)
+    checks_on_q && tok_o.valid |-> ann_last.valid && tok_o.vid == ann_last.vid
+        && tok_o.slot == ann_last.slot)
   else $error("token without its announcement");
 
   a_sorted_out :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
-    node_o.valid && !node_o.first && node_o.live |-> node_o.metric >= $past(
+    checks_on_q && node_o.valid && !node_o.first && node_o.live |-> node_o.metric >= $past(
       node_o.metric
   ))
   else $error("survivors out of order");

@@ -490,6 +490,7 @@ module nks_merge_bank #(
 
 `ifndef SYNTHESIS
   // checks start at the first edge after reset, since the clock may stand still through it
+  // look-back properties sample the flag in the body too, as disable iff sees it set at that edge
   logic checks_on_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -565,7 +566,7 @@ module nks_merge_bank #(
 
   a_head_grows :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
-    retiring && slot_q != '0 |-> head_order >= $past(
+    checks_on_q && retiring && slot_q != '0 |-> head_order >= $past(
       head_order
   ))
   else $error("frontier head decreased");

@@ -90,6 +90,7 @@ module nks_out
 `ifndef SYNTHESIS
 
   // checks start at the first edge after reset, since the clock may stand still through it
+  // look-back properties sample the flag in the body too, as disable iff sees it set at that edge
   logic checks_on_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -142,7 +143,7 @@ module nks_out
 
   credit_after_beat :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
-    credit_o == $past(llr_tvalid && llr_tready));
+    checks_on_q |-> credit_o == $past(llr_tvalid && llr_tready));
 
   release_on_bound_write :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) release_o |-> beat_i.valid);
