@@ -83,8 +83,9 @@ need_tools = for program in $(1); do \
 
 .PHONY: test test-verilator test-simulator dv-build dv-cases
 .PHONY: $(addprefix test-verilator-,$(DV_BUILDS)) $(addprefix test-simulator-,$(DV_BUILDS))
+.PHONY: $(addprefix reset-event-,$(DV_BUILDS))
 
-test: model-test test-verilator perf-quick test-simulator
+test: model-test test-verilator perf-quick test-simulator reset-event-large reset-event-small
 
 test-verilator: $(addprefix test-verilator-,$(DV_BUILDS))
 
@@ -130,6 +131,22 @@ $(addprefix test-simulator-,$(DV_BUILDS)): test-simulator-%: $(DV_BUILD)/simulat
   $(DV_TESTS)
 	TEST_JOBS=$(DV_TEST_JOBS) dv/tests/run_tests.sh $< $* simulator $(DV_TESTS) $(DV_BUILD)/cases \
 	  $(DV_BUILD)/logs/simulator-$* $(DV_TIMEOUT)
+
+# Resets with the clock stopped, run event-driven so that the RTL's own assertions fire as
+# an integrator's simulator would report them. The bound properties and checks come along.
+DV_RESET_TB := dv/reset/nks_reset_tb.sv
+DV_RESET_SUMMARY = '^reset test, $(1) build: [0-9]+ checks, 0 errors, [0-9]+ edges$$'
+
+$(addprefix reset-event-,$(DV_BUILDS)): reset-event-%: $$(DV_FILELIST_$$*) $$(call DV_RTL,$$*) $(DV_CHECKS) \
+  $(DV_PROPERTY_BINDS) $(DV_RESET_TB)
+	@$(call need_tools,$(firstword $(SIM_RUN)))
+	@mkdir -p $(DV_BUILD)/reset-$*
+	$(SIM_RUN) -f $(DV_FILELIST_$*) $(DV_DEFINES_$*) $(DV_PROPERTY_BINDS) $(DV_CHECKS) $(DV_RESET_TB) \
+	  --top nks_reset_tb --timescale 1ns/1ps --cache $(DV_BUILD)/reset-$*/cache > $(DV_BUILD)/reset-$*/run.log 2>&1 \
+	  || { tail -n 40 $(DV_BUILD)/reset-$*/run.log; echo "error: the reset test of the $* build failed" >&2; exit 1; }
+	@grep -E $(call DV_RESET_SUMMARY,$*) $(DV_BUILD)/reset-$*/run.log \
+	  || { tail -n 40 $(DV_BUILD)/reset-$*/run.log; echo "error: the reset test of the $* build gave no summary" >&2; \
+	  exit 1; }
 
 # reduced performance runs, part of test
 -include dv/perf/perf.mk
