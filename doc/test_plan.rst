@@ -59,6 +59,14 @@ Features
    * - Reset under traffic and the first edge after reset
      - reset_traffic, regs_reset, reset_stopped_clock
      - reset_in_traffic, apb_at_release
+   * - Resets with the clock stopped, in an event-driven run with every
+       RTL assertion and bound property on
+     - reset-event-large and reset-event-small (``dv/reset``): at power-up,
+       after idle edges and after an LLR beat taken at the last edge, low
+       ready and valid outputs in reset, ``pready`` low at E0 and high
+       after it, the ID read set up at E0, STATUS, and the beat before and
+       after the reset against the specification and the symbols sent
+     - none
    * - Context changes at full rate, contexts ahead, just in time, late and faulty
      - context_churn, churn_throughput
      - ring_full
