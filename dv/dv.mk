@@ -141,8 +141,8 @@ $(addprefix reset-event-,$(DV_BUILDS)): reset-event-%: $$(DV_FILELIST_$$*) $$(ca
   $(DV_PROPERTY_BINDS) $(DV_RESET_TB)
 	@$(call need_tools,$(firstword $(SIM_RUN)))
 	@mkdir -p $(DV_BUILD)/reset-$*
-	$(SIM_RUN) -f $(DV_FILELIST_$*) $(DV_DEFINES_$*) $(DV_PROPERTY_BINDS) $(DV_CHECKS) $(DV_RESET_TB) \
-	  --top nks_reset_tb --timescale 1ns/1ps --cache $(DV_BUILD)/reset-$*/cache > $(DV_BUILD)/reset-$*/run.log 2>&1 \
+	$(call sim_tb_run,nks_reset_tb,$(DV_BUILD)/reset-$*/cache,1,-f $(DV_FILELIST_$*) $(DV_DEFINES_$*) \
+	  $(DV_PROPERTY_BINDS) $(DV_CHECKS) $(DV_RESET_TB)) > $(DV_BUILD)/reset-$*/run.log 2>&1 \
 	  || { tail -n 40 $(DV_BUILD)/reset-$*/run.log; echo "error: the reset test of the $* build failed" >&2; exit 1; }
 	@grep -E $(call DV_RESET_SUMMARY,$*) $(DV_BUILD)/reset-$*/run.log \
 	  || { tail -n 40 $(DV_BUILD)/reset-$*/run.log; echo "error: the reset test of the $* build gave no summary" >&2; \
