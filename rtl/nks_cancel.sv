@@ -359,15 +359,17 @@ module nks_cancel
   a_ann_behind :
   assert property (checks_on_q && tok_i.valid |-> $past(ann_i.valid));
   a_ann_fields :
-  assert property (checks_on_q && tok_i.valid |->
-      {tok_i.vid, tok_i.slot} == $past({ann_i.vid, ann_i.slot}));
+  assert property (checks_on_q && tok_i.valid |-> {tok_i.vid, tok_i.slot} == $past(
+      {ann_i.vid, ann_i.slot}
+  ));
   a_out_ann_ahead :
   assert property (ann_o.valid |=> tok_o.valid);
   a_out_ann_behind :
   assert property (checks_on_q && tok_o.valid |-> $past(ann_o.valid));
   a_out_ann_fields :
-  assert property (checks_on_q && tok_o.valid |->
-      {tok_o.vid, tok_o.slot} == $past({ann_o.vid, ann_o.slot}));
+  assert property (checks_on_q && tok_o.valid |-> {tok_o.vid, tok_o.slot} == $past(
+      {ann_o.vid, ann_o.slot}
+  ));
 
   // latched slice held over the burst and equal to the slot's table
   a_slice_stable :

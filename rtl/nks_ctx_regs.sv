@@ -178,8 +178,9 @@ module nks_ctx_regs
   assert property (@(posedge clk) !rst_n |-> !pready);
 
   ready_after_first_edge :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
-    checks_on_q && $past(rst_n) |-> pready);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) checks_on_q && $past(
+      rst_n
+  ) |-> pready);
 
   error_only_in_access :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) pslverr |-> psel && penable);
