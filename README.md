@@ -213,8 +213,7 @@ and the test plans [doc/test_plan.rst](doc/test_plan.rst) and
 ### Detector
 
 The detector's synthesis, layout, equivalence and gate-level figures were
-measured on the current RTL, in which a closed slot is freed while the beats
-after a packet without its TLAST are still discarded.
+measured on the current RTL.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
