@@ -173,7 +173,7 @@ behind each step, and their versions, are listed in
 |---|---|---|---|
 | `lint` | Verilator `-Wall` and slang on both builds of each block (detector, engine, estimator) | all | all |
 | `elab` | the synthesis tool's lint with latch, loop and driver checks, both builds of each block | all | all |
-| `test` | the detector's model self-test, merge unit testbench, top-level tests of both builds under Verilator and the simulator of record and short performance runs; the engine's model self-test, inverse square root and step testbenches and top-level tests of both builds under both simulators; the chain of the engine feeding the detector, both builds; the estimator's model selftest, sequence unit testbench and top-level tests of both builds under both simulators; the chain of the estimator feeding the engine and the detector | the chain's small build under both simulators and its large build under the simulator of record | all, and the chain's large build under Verilator (`dmrs-chain-full`) |
+| `test` | the detector's model self-test, merge unit testbench, top-level tests of both builds under Verilator and the simulator of record and short performance runs; the engine's model self-test, inverse square root and step testbenches and top-level tests of both builds under both simulators; the chain of the engine feeding the detector, both builds; the estimator's model selftest, sequence unit testbench and top-level tests of both builds under both simulators; the chain of the estimator feeding the engine and the detector; each block's top, both builds, run event-driven in the simulator of record through resets held while the clock is stopped | the chain's small build under both simulators and its large build under the simulator of record | all, and the chain's large build under Verilator (`dmrs-chain-full`) |
 | `coverage` | line and branch coverage of each block's RTL (at least 90 %) and every cover point of each test plan (detector, engine, estimator) | all | all |
 | `formal` | SymbiYosys proofs of ordering, ownership, credits and progress in each block | all, the merge order to depth 16 | all, the merge order to depth 20 (`formal-full`) |
 | `formal-sim` | the same properties as concurrent assertions, in chosen tests of each block under both simulators | all | all |
