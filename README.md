@@ -220,7 +220,7 @@ measured on the current RTL.
 | Latency, large build | under 200 cycles | 190 cycles, fixed | `make test` (latency test) |
 | Latency, small build | under 200 cycles | 74 cycles, fixed | `make test` (latency test) |
 | Vector period, contexts sent ahead, 12 vectors a context, K max | 4 cycles | 4.000 cycles over 2,015 vectors, both builds | `make test` (throughput and churn_throughput tests) |
-| Vector period, each context's first beat offered two cycles after the handshake of the previous context's last vector, 12 vectors a context, output always ready | reported | 4.398 cycles (large), 3.993 (small), over vector handshakes 25 to 480, from the third context's first vector to the fortieth context's last | `make test` (throughput test) |
+| Vector period, each context's first beat offered two cycles after the handshake of the previous context's last vector, 12 vectors a context, K 16 (large) or 8 (small), pruning off, output always ready | reported | 4.417 cycles (53 for each context of 12 vectors) large, 4.000 (48 for each context) small, every context from the third to the thirty-ninth | `make test` (throughput test with a serializing host) |
 | BER gap to exhaustive ML at 1e-3, 4x4 16-QAM, K = 16, pruning off | at most 0.3 dB | 0.03 dB | `make perf-ber` |
 | LLR NMSE, small build, 2x2 256-QAM, K = 8, 30 dB | at most -30 dB | -39.2 dB | `make perf-nmse` |
 | LLR NMSE, large build, 4x4 64-QAM, K = 16, 24 dB | at most -30 dB | -41.0 dB | `make perf-nmse` |
