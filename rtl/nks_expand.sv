@@ -26,10 +26,19 @@ module nks_expand
   localparam int OPERAND_W = HEAD_W + 2;
   localparam int SQR_W = 2 * OPERAND_W - 2;
   localparam int DIFF_W = SQR_W + 2;
+  localparam int LOW_W = OPERAND_W / 2;
+  localparam int HIGH_W = OPERAND_W - LOW_W;
+  localparam int SQUARES_W = 2 * HIGH_W - 1 + 2 * LOW_W;
+  localparam int MIXED_W = HIGH_W + LOW_W;
+  localparam int MIXED_SHIFT = LOW_W + 1;
 
   typedef logic signed [OPERAND_W-1:0] operand_t;
-  typedef logic [SQR_W-1:0] sqr_t;
   typedef logic signed [DIFF_W-1:0] diff_t;
+
+  typedef struct packed {
+    logic [SQUARES_W-1:0] squares;
+    logic signed [MIXED_W-1:0] mixed;
+  } rows_t;
 
   typedef struct packed {
     logic active;
@@ -58,18 +67,32 @@ module nks_expand
     logic  distant;
     sym_t  sym_lo;
     sym_t  sym_hi;
-    sqr_t  sq_a;
-    sqr_t  sq_b;
+    rows_t sq_a;
+    rows_t sq_b;
+    logic  a_zero;
     logic  lo_first;
     step_t step;
     sym_t  max_sym;
   } square_t;
 
-  // upper side operands stay negative because only their squares are used
-  function automatic sqr_t square(operand_t value);
-    logic signed [SQR_W-1:0] product;
-    product = value * value;
-    return product;
+  // Each square leaves stage 2 as two rows that the stage 3 adders take as
+  // they are: the squares of the high and low halves side by side, and their
+  // mixed product weighted 2^10. A whole square's carry chain does not fit in
+  // stage 2 of the large build with margin. Upper side operands stay negative
+  // because only their squares are used.
+  function automatic rows_t square(operand_t value);
+    logic signed [HIGH_W-1:0] high;
+    logic [LOW_W-1:0] low;
+    logic [2*HIGH_W-2:0] high_square;
+    logic [2*LOW_W-1:0] low_square;
+    rows_t rows;
+    high = value[OPERAND_W-1:LOW_W];
+    low = value[LOW_W-1:0];
+    high_square = high * high;
+    low_square = low * low;
+    rows.squares = {high_square, low_square};
+    rows.mixed = $signed({1'b0, low}) * high;
+    return rows;
   endfunction
 
   // Unsigned a >= b from 4-bit group compares and one merge. Written out
@@ -247,6 +270,7 @@ module nks_expand
     square_d.sym_hi = head_q.sym_hi;
     square_d.sq_a = square(head_q.operand_a);
     square_d.sq_b = square(head_q.operand_b);
+    square_d.a_zero = head_q.operand_a == '0;
     square_d.lo_first = head_q.pass || (head_q.lo_any && (!head_q.hi_any || lo_nearer));
     square_d.step = head_q.step;
     square_d.max_sym = head_q.max_sym;
@@ -262,7 +286,6 @@ module nks_expand
   localparam int CHILD_W = SQR_W - METRIC_SHIFT + 1;
 
   typedef logic signed [THIRD_W-1:0] third_t;
-  typedef logic [SQR_W-METRIC_SHIFT-1:0] increment_t;
 
   typedef struct packed {
     logic live;
@@ -273,11 +296,19 @@ module nks_expand
     return (value[THIRD_W-1] || value >= THIRD_W'(WIDE_SAT)) ? WIDE_SAT : value[WIDE_W-1:0];
   endfunction
 
+  // mixed row sign extended by hand, as b is
+  function automatic third_t square_value(rows_t rows);
+    return THIRD_W'(rows.squares) + {{(THIRD_W - MIXED_W - MIXED_SHIFT) {rows.mixed[MIXED_W-1]}},
+        rows.mixed, MIXED_SHIFT'(0)};
+  endfunction
+
   // min(METRIC_MAX, parent + floor(e^2 / 64)), which is exact because the
-  // parent's wide form has zero low bits
-  function automatic metric_t child_metric(metric_t parent, increment_t increment);
+  // parent's wide form and the mixed row have zero low bits
+  function automatic metric_t child_metric(metric_t parent, rows_t rows);
     logic [CHILD_W-1:0] sum;
-    sum = CHILD_W'(parent) + CHILD_W'(increment);
+    sum = CHILD_W'(parent) + CHILD_W'(rows.squares[SQUARES_W-1:METRIC_SHIFT]) +
+        {{(CHILD_W - MIXED_W - MIXED_SHIFT + METRIC_SHIFT) {rows.mixed[MIXED_W-1]}},
+         rows.mixed, (MIXED_SHIFT - METRIC_SHIFT)'(0)};
     return (|sum[CHILD_W-1:METRIC_W]) ? METRIC_MAX : sum[METRIC_W-1:0];
   endfunction
 
@@ -315,23 +346,22 @@ module nks_expand
   assign parent_sat = node_q2.metric == METRIC_MAX;
 
   // The key is square a unless the upper head of two comes first. Both
-  // metrics are one short add from registers, and the choice follows them.
+  // metrics are one short sum from registers, and the choice follows them.
   assign swap = both && !square_q.lo_first;
-  assign metric_a = child_metric(node_q2.metric, square_q.sq_a[SQR_W-1:METRIC_SHIFT]);
-  assign metric_b = child_metric(node_q2.metric, square_q.sq_b[SQR_W-1:METRIC_SHIFT]);
+  assign metric_a = child_metric(node_q2.metric, square_q.sq_a);
+  assign metric_b = child_metric(node_q2.metric, square_q.sq_b);
   assign first = swap ? metric_b : metric_a;
 
   // The parent's wide form goes into the sums unsaturated, and a saturated
   // parent overrides the clamp in parallel, to keep the compare off the adders.
   assign parent_third = THIRD_W'({node_q2.metric, {METRIC_SHIFT{1'b0}}});
   assign step_third = THIRD_W'(square_q.step);
-  assign sq_a = THIRD_W'(square_q.sq_a);
-  assign sq_b = THIRD_W'(square_q.sq_b);
+  assign sq_a = square_value(square_q.sq_a);
+  assign sq_b = square_value(square_q.sq_b);
   assign head_b = parent_sat ? WIDE_SAT : clamp_third(parent_third + sq_b);
 
   // With both sides g = 2r - f, so (g + 2r)^2 - g^2 = g^2 - f^2 + 8r^2.
-  assign diff_ba = DIFF_W'(square_q.sq_b) - DIFF_W'(square_q.sq_a) +
-      (both ? DIFF_W'(square_q.step) : '0);
+  assign diff_ba = DIFF_W'(sq_b - sq_a) + (both ? DIFF_W'(square_q.step) : '0);
   assign clamped_ba = clamp_diff(diff_ba);
 
   // The sides after the first two children are formed from the two squares in
@@ -345,7 +375,7 @@ module nks_expand
       clamp_third(parent_third + (sq_b <<< 1) - sq_a + step_third);
   assign third_diff_a = clamp_third(sq_a - sq_b + (step_third <<< 1));
   assign third_diff_b = clamp_third(sq_b - sq_a + (step_third <<< 1));
-  assign a_zero = square_q.sq_a == '0;
+  assign a_zero = square_q.a_zero;
 
   always_comb begin
     side_lo = '0;
