@@ -134,7 +134,11 @@ takes the child's metric as ``W`` shifted down by six, so the low bits are
 never lost between children. Expand also forms the metric of each parent's
 second child and the sums of each side's first child after the first two,
 from the two squares in its third stage, so the bank's fill cycle holds no
-adder. Differences are formed at full signed width
+adder. Its second stage leaves each square as two rows, the squares of the
+operand's high and low halves side by side and their cross product, which
+the third stage's adders take directly, because a whole square's carry
+chain in the second stage leaves the large build no margin at 480 MHz.
+Differences are formed at full signed width
 from unsaturated squares and clamped only afterwards, and only sums of
 non-negative terms saturate. The Babai unit uses the same increments, so its
 partial distances equal the search's metrics for the same path.
