@@ -38,17 +38,6 @@ Missed targets
        rows take about 14 minutes. No check is left out of CI. The
        eight-core time of the current CI was not measured, and its last
        figure is of release 1.1 (16.3 minutes).
-   * - 480 MHz before layout, large build (``make synth-large``)
-     - no negative setup slack at the slow corner
-     - -17.9 ps, 3 failing endpoints
-     - The three endpoints are the square outputs of one expand stage 2
-       (lane 1, level 5), an 18-bit signed square from the head register in
-       one cycle. That stage is unchanged since it met the clock by 4.8 ps,
-       but the slot mend elsewhere in the design moved synthesis onto
-       another result for it. One RTL attempt formed the square from the
-       ones' complement magnitude m as m² + s(2m + 1) and gave -31.3 ps at
-       12 endpoints, so it was not kept. The small build meets the clock
-       before layout (+44.7 ps) and after routing at both corners.
 
 Checks run in part
 ------------------
@@ -62,7 +51,7 @@ Checks run in part
    * - Equivalence of the detector's routed netlist
      - ``make eqcheck-routed-small`` proves the routed small-build netlist
        equal to its RTL in one job when both start from two cycles of reset
-       (590 s). From any power-up state, as the engine's and the
+       (302 s). From any power-up state, as the engine's and the
        estimator's routed netlists are proven, the same job gave no answer
        after 1,597 s and 7.5 GB on an earlier revision and was not run
        again. The large build is not laid out, so only its module-by-module
@@ -127,13 +116,17 @@ Weaknesses
    * - Item
      - Reason
    * - Setup margin before layout
-     - Synthesis trades spare time for area, and the worst slack of one path
-       moved by 20 to 100 ps between revisions of unrelated logic, so the
-       large build's expand squarer (above) and its other tight paths can
-       open or close a negative slack with any change elsewhere.
+     - The large build meets 480 MHz before layout by 32.2 ps (a Babai
+       stage) and the small build by 87.4 ps. Synthesis trades spare time
+       for area, and the worst slack of one path moved by 20 to 100 ps
+       between revisions of unrelated logic, so a tight path can open a
+       negative slack with any change elsewhere. Expand's tightest stage is
+       its third, whose adders sum the two rows of each square (+79.8 ps in
+       the large build, and from -10 to +74 ps when one expand unit was
+       synthesized alone with filler for the rest of the design).
    * - Hold before layout
      - With ideal clocks at the fast corner, hold misses by 1.5 ps on the
-       write data pins of the output buffer macro (297 endpoints large, 283
+       write data pins of the output buffer macro (300 endpoints large, 283
        small). Layout repairs them in the small build.
    * - Pruning loss margin
      - The first alpha set loses 0.07 dB against the 0.1 dB limit, measured
@@ -142,7 +135,7 @@ Weaknesses
        aggressive set loses 0.13 dB with the same floor, for which the
        requirement sets no limit.
    * - Merge storage
-     - The merge banks hold 294,890 flip-flops of the large build's 376,552
+     - The merge banks hold 294,890 flip-flops of the large build's 377,736
        (78 %). Payloads keep only the symbols decided so far and the rows
        still ahead, and the row step and constellation size are kept once
        per bank, but each entry's walk state (172 bits) is not reduced.
@@ -190,6 +183,17 @@ Weaknesses
      - The module checks treat unknown values of the RTL as free, so the
        netlist must agree whatever they hold. The form of the clock and
        reset logic is not checked, and with one clock nothing crosses.
+   * - Cover points around reset
+     - The cover properties of ``dv/coverage`` are disabled only while
+       ``rst_n`` is low. One that compares with an earlier edge can count a
+       hit at the first edge after a reset held while the clock is stopped,
+       and one that watches ``rst_n`` fall or rise does not see such a
+       reset. Cover properties cannot fail a test, and the assertions carry
+       the full reset guard.
+   * - Power figure
+     - The layout's power (65.6 mW for the small build) is a vectorless
+       estimate at the slow corner. No power from simulated switching has
+       been measured.
 
 Preprocessing engine
 --------------------

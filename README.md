@@ -188,7 +188,7 @@ recompiles only the files that its change touches.
 | Run | Result | Date |
 |---|---|---|
 | `make formal-full`, the proofs of `make full` beyond CI | passed for the detector and the engine, the merge order to depth 20 in 120 s; the estimator's proofs passed one by one at the depths of their files, and the whole target has not run since they were added | 2026-12-21 |
-| `make mutants-full`, every row of the table | not run in full since the estimator's rows were added; the 16 estimator rows were run one by one (14 killed, M69 and M81 proved equivalent), M58 and M65 were proved equivalent, the other 15 engine rows were last run in full for release 1.1 (13 killed, 2 proved); of the 41 detector rows, the nine that had been retired while their lines still stood and the six on the context loader and ring were run on the current RTL (15 killed, M07 by a large-build line), and the other 26 were last run for release 1.0 (24 killed, 2 waived) | 2026-12-21 |
+| `make mutants-full`, every row of the table | not run in full since the estimator's rows were added; the 16 estimator rows were run one by one (14 killed, M69 and M81 proved equivalent), M58 and M65 were proved equivalent, the other 15 engine rows were last run in full for release 1.1 (13 killed, 2 proved); of the 41 detector rows, the nine that had been retired while their lines still stood and the six on the context loader and ring were run on the current RTL (15 killed, M07 by a large-build line), and the other 26 were last run for release 1.0 (24 killed, 2 waived); the four expand rows (M11, M12, M66, M67) ran again on the current expand unit and were killed | 2026-12-21 |
 | `.ci/run` on 2 cores (`taskset -c 0,1`, empty HOME, a clean clone) | passed in 51.4 minutes (3,085 s), nothing else running; the requirement aims at half an hour (see the known issues) | 2026-12-21 |
 | `.ci/run` on 8 cores, empty HOME, a clean clone | passed in 16.3 minutes (977 s) for release 1.1, with no other run on the machine; not run for 1.2 | 2026-12-21 |
 
@@ -228,11 +228,11 @@ measured on the current RTL.
 | Reduction in expansions, first alpha set | reported | 82.7 % | `make perf-prune` |
 | Line and branch coverage | at least 90 % | 98.7 % of lines, 97.7 % of branches, every cover point hit | `make coverage` |
 | Drawn one-line RTL faults caught | every one, at most two waived | 39 of 41 detector rows killed, 2 waived (M20, M26) | `make mutants-full` (rows run one by one, see below) |
-| Worst setup slack at 480 MHz, slow corner, ideal clocks, large build | no negative slack | -17.9 ps, 3 failing endpoints on one expand squarer (missed, see the known issues) | `make synth-large` |
-| Worst setup slack at 480 MHz, slow corner, ideal clocks, small build | no negative slack | +44.7 ps (met, no failing endpoint) | `make synth-small` |
-| Worst hold slack, fast corner, ideal clocks, before layout | reported | -1.5 ps on the output buffer macro's write pins (297 endpoints large, 283 small) | `make synth` |
+| Worst setup slack at 480 MHz, slow corner, ideal clocks, large build | no negative slack | +32.2 ps (met, no failing endpoint) | `make synth-large` |
+| Worst setup slack at 480 MHz, slow corner, ideal clocks, small build | no negative slack | +87.4 ps (met, no failing endpoint) | `make synth-small` |
+| Worst hold slack, fast corner, ideal clocks, before layout | reported | -1.5 ps on the output buffer macro's write pins (300 endpoints large, 283 small) | `make synth` |
 | Layout of the small build at 480 MHz | no negative setup or hold slack, no DRC violation | met after the clock tree and after routing (table below) | `make pnr` |
-| Equivalence of RTL and netlist | each routed netlist proven | small build: the routed netlist proven in one job from reset (590 s); large build, which is not laid out: every module's own netlist proven (below) | `make eqcheck-routed-small`, `make eqcheck` |
+| Equivalence of RTL and netlist | each routed netlist proven | small build: the routed netlist proven in one job from reset (302 s); large build, which is not laid out: every module's own netlist proven (below) | `make eqcheck-routed-small`, `make eqcheck` |
 | Gate-level test of the small-build netlist | passes from an unknown state | passed, 14,828 beats over three seeds, 0 errors | `make gls` |
 
 Flip-flops by unit, from `make synth`:
@@ -241,36 +241,36 @@ Flip-flops by unit, from `make synth`:
 |---|---|---|
 | nks_ctx | 21,939 | 9,927 |
 | nks_babai | 6,322 | 2,790 |
-| nks_expand | 32,555 | 6,393 |
+| nks_expand | 33,739 | 6,689 |
 | nks_merge | 294,890 | 30,556 |
 | nks_cancel | 13,752 | 2,058 |
 | nks_llr | 7,021 | 3,983 |
 | nks_out | 73 | 73 |
-| total | 376,552 | 55,780 |
+| total | 377,736 | 56,076 |
 
 Layout of the small build at 480 MHz with the output buffer macro
 (`make pnr-small`, part of `make pnr`):
 
 | Figure | After clock tree synthesis | After routing |
 |---|---|---|
-| Worst setup slack, slow corner | +315.7 ps | +269.0 ps |
-| Worst hold slack, slow corner | +20.9 ps | +43.0 ps |
-| Worst setup slack, fast corner | +1,000.3 ps | +975.1 ps |
-| Worst hold slack, fast corner | +13.8 ps | +11.8 ps |
+| Worst setup slack, slow corner | +326.3 ps | +340.4 ps |
+| Worst hold slack, slow corner | +26.8 ps | +36.3 ps |
+| Worst setup slack, fast corner | +998.1 ps | +961.3 ps |
+| Worst hold slack, fast corner | +12.0 ps | +14.9 ps |
 | Router DRC violations, unrouted nets | | 0, 0 |
-| Die area, utilization | | 89,835 um², 47.6 % |
-| Standard cells, macros | | 284,315, 5 |
-| Total power, slow corner, vectorless | | 50.9 mW |
+| Die area, utilization | | 90,632 um², 47.6 % |
+| Standard cells, macros | | 287,158, 5 |
+| Total power, slow corner, vectorless | | 65.6 mW |
 
 The large build was laid out once with the same settings and stopped in
 global placement at a 9 GB memory bound (`make pnr-large`, see the known
 issues). `make eqcheck-routed-small` proves the routed small-build netlist
 equal to its RTL in one job, with the output buffer macros compared at their
-pins and both designs started from two cycles of reset (590 s). From
+pins and both designs started from two cycles of reset (302 s). From
 any power-up state, as the engine and the estimator are checked, the same
 job gave no answer after 1,597 s. `make eqcheck` synthesizes each module
 alone and proves it against its RTL: every point of the small build's 32
-modules (103 s) and of the large build's 52 modules (258 s) was proven. The
+modules (92 s) and of the large build's 52 modules (132 s) was proven. The
 gate-level test starts the small-build netlist from an unknown state, checks
 every port through two resets, the second in mid-traffic, and matches the
 reference model beat for beat with random valid and ready, header faults,
