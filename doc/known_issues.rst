@@ -29,15 +29,14 @@ Missed targets
        laid out.
    * - CI time (``.ci/run``)
      - about half an hour once every unit runs at the top level
-     - 51.4 minutes on two cores
+     - 33.6 minutes on two cores
      - Measured on a clean clone with an empty HOME and ``taskset -c 0,1``
-       on the eight-core machine, with nothing else running. The three
-       blocks' suites under two simulators take most of it: the detector's
-       large build alone is compiled twice under Verilator, for its own
-       tests and for the chain, about 10 minutes each, and the 31 mutant
-       rows take about 14 minutes. No check is left out of CI. The
-       eight-core time of the current CI was not measured, and its last
-       figure is of release 1.1 (16.3 minutes).
+       on the eight-core machine, while synthesis, layout, equivalence and
+       gate-level runs used the other six cores for most of the run. The
+       three blocks' suites under two simulators and the 31 mutant rows take
+       most of it. No check is left out of CI. The eight-core time of the
+       current CI was not measured, and its last figure is of release 1.1
+       (16.3 minutes).
 
 Checks run in part
 ------------------

@@ -189,7 +189,7 @@ recompiles only the files that its change touches.
 |---|---|---|
 | `make formal-full`, the proofs of `make full` beyond CI | passed for the detector and the engine, the merge order to depth 20 in 120 s; the estimator's proofs passed one by one at the depths of their files, and the whole target has not run since they were added | 2026-12-21 |
 | `make mutants-full`, every row of the table | not run in full since the estimator's rows were added; the 16 estimator rows were run one by one (14 killed, M69 and M81 proved equivalent), M58 and M65 were proved equivalent, the other 15 engine rows were last run in full for release 1.1 (13 killed, 2 proved); of the 41 detector rows, the nine that had been retired while their lines still stood and the six on the context loader and ring were run on the current RTL (15 killed, M07 by a large-build line), and the other 26 were last run for release 1.0 (24 killed, 2 waived); the four expand rows (M11, M12, M66, M67) ran again on the current expand unit and were killed | 2026-12-21 |
-| `.ci/run` on 2 cores (`taskset -c 0,1`, empty HOME, a clean clone) | passed in 51.4 minutes (3,085 s), nothing else running; the requirement aims at half an hour (see the known issues) | 2026-12-21 |
+| `.ci/run` on 2 cores (`taskset -c 0,1`, empty HOME, a clean clone) | passed in 33.6 minutes (2,013 s), with synthesis, layout, equivalence and gate-level runs on the other six cores for most of it; the requirement aims at half an hour (see the known issues) | 2026-12-21 |
 | `.ci/run` on 8 cores, empty HOME, a clean clone | passed in 16.3 minutes (977 s) for release 1.1, with no other run on the machine; not run for 1.2 | 2026-12-21 |
 
 `make synth` synthesizes both builds of each block (detector, engine and
@@ -226,7 +226,7 @@ measured on the current RTL.
 | LLR NMSE, large build, 4x4 64-QAM, K = 16, 24 dB | at most -30 dB | -41.0 dB | `make perf-nmse` |
 | BER loss of the first alpha set at 1e-3 | at most 0.1 dB | 0.07 dB, no fallback | `make perf-prune` |
 | Reduction in expansions, first alpha set | reported | 82.7 % | `make perf-prune` |
-| Line and branch coverage | at least 90 % | 98.7 % of lines, 97.7 % of branches, every cover point hit | `make coverage` |
+| Line and branch coverage | at least 90 % | 98.8 % of lines, 97.8 % of branches, every cover point hit | `make coverage` |
 | Drawn one-line RTL faults caught | every one, at most two waived | 39 of 41 detector rows killed, 2 waived (M20, M26) | `make mutants-full` (rows run one by one, see below) |
 | Worst setup slack at 480 MHz, slow corner, ideal clocks, large build | no negative slack | +32.2 ps (met, no failing endpoint) | `make synth-large` |
 | Worst setup slack at 480 MHz, slow corner, ideal clocks, small build | no negative slack | +87.4 ps (met, no failing endpoint) | `make synth-small` |
